@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Elaboration check under gatesyn's chip rules
-# Usage: elab.sh OUT_DIR TOP FILELIST [MACRO_FILELIST] [-G NAME=VALUE ...]
+# Usage: elab.sh OUT_DIR TOP FILELIST [MACRO_FILELIST] [NAME=VALUE ...]
 set -euo pipefail
 
 out_dir=$1
@@ -11,7 +11,7 @@ shift 3
 # The macro models are trusted sources and stay black boxes, because the
 # layout places the macros themselves.
 macro_args=()
-if [[ $# -gt 0 && $1 != -G ]]; then
+if [[ $# -gt 0 && $1 != *=* ]]; then
   macro_list=$1
   shift
   macro_dir=$(dirname "$macro_list")
@@ -24,6 +24,12 @@ if [[ $# -gt 0 && $1 != -G ]]; then
   done < "$macro_list"
 fi
 
+# build parameters
+param_args=()
+for param in "$@"; do
+  param_args+=(-G "$param")
+done
+
 mkdir -p "$out_dir"
 log=$out_dir/elab.log
 record=$out_dir/elab.run.json
@@ -31,7 +37,7 @@ rm -f "$log" "$record"
 
 status=0
 gatesyn --run-record "$record" lint --top "$top" --rules chip --no-latches \
-  "${macro_args[@]}" "$@" -F "$filelist" > "$log" 2>&1 || status=$?
+  "${macro_args[@]}" "${param_args[@]}" -F "$filelist" > "$log" 2>&1 || status=$?
 
 # findings
 grep -E '^(ERROR|Warning|Error)|LINT-' "$log" || true
