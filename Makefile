@@ -82,7 +82,7 @@ elab: $(addprefix $(RESULTS)/,$(ELAB_CHECKS))
 	$(call summary,$(ELAB_CHECKS))
 
 $(RESULTS)/elab/%: FORCE
-	$(call check,elab/$*,$(ELAB_CMD) $(BUILD)/elab/$* $(TOP) $(RTL_F) $(MODELS_F) $(addprefix -G ,$(PARAMS_$*)))
+	$(call check,elab/$*,$(ELAB_CMD) $(BUILD)/elab/$* $(TOP) $(RTL_F) $(MODELS_F) $(PARAMS_$*))
 
 # unit testbenches, each run by its own script or by the test-NAME target of
 # its fragment dv/unit/NAME/NAME.mk

@@ -2,6 +2,7 @@
 # Mutant runner
 # Usage: run.sh --build DIR [--jobs N] [--all] [ID ...]
 #        run.sh --tests [--all]
+# SIM_ELAB_CMD and SIM_TOP_OPT come from tools/tools.mk through make mutants.
 set -euo pipefail
 
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
@@ -66,7 +67,7 @@ run_one() {
     NEW=$new awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' \
       "$work/src/$file" > "$work/mutated"
     mv "$work/mutated" "$work/src/$file"
-    if ! (cd "$work/src" && $SIM_ELAB_CMD -F rtl/akb_ec.f -F rtl/prim/models.f --top akb_ec); then
+    if ! (cd "$work/src" && $SIM_ELAB_CMD -F rtl/akb_ec.f -F rtl/prim/models.f $SIM_TOP_OPT akb_ec); then
       status=build-error
     else
       local rc=0
@@ -129,6 +130,7 @@ fi
 
 [[ -n $build ]] || { echo "run.sh: --build DIR is required" >&2; exit 2; }
 [[ -n ${SIM_ELAB_CMD:-} ]] || { echo "run.sh: SIM_ELAB_CMD is not set" >&2; exit 2; }
+[[ -n ${SIM_TOP_OPT:-} ]] || { echo "run.sh: SIM_TOP_OPT is not set" >&2; exit 2; }
 mkdir -p "$build/results/mutants" "$build/logs/mutants"
 
 if [[ -n $one ]]; then
@@ -154,7 +156,7 @@ mapfile -t run_ids < <(selected_rows | cut -f1)
 for id in "${run_ids[@]}"; do
   rm -f "$build/results/mutants/$id" "$build/mutants/$id/status"
 done
-export build MUTANT_TIMEOUT MUTANT_MAX_CYCLES SIM_ELAB_CMD
+export build MUTANT_TIMEOUT MUTANT_MAX_CYCLES SIM_ELAB_CMD SIM_TOP_OPT
 if [[ ${#run_ids[@]} -gt 0 ]]; then
   printf '%s\n' "${run_ids[@]}" | nice xargs -P "$jobs" -I{} "$0" --build "$build" --one {}
 fi

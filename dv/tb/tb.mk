@@ -111,8 +111,8 @@ tb_plusargs = +CASE=$(call tb_case,$1) +SEED=$(TB_SEED) +OUT_DIR=$2/out +TEST=$(
 
 # Simulator run: compiles and runs at once with the case's build parameters
 TB_RUN = mkdir -p $2/out && rm -f $2/out/* && \
-  nice $(SIM_CMD) $(TB_SV_FILES) $(TB_C_LIB) --top tb --seed $(TB_SEED) $(TB_OPTS_$1) \
-  `$(TB_PARAMS_BIN) $(call tb_case,$1)` $(call tb_plusargs,$1,$2)
+  nice $(SIM_CMD) $(TB_SV_FILES) $(TB_C_LIB) $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) $(TB_SEED) $(TB_OPTS_$1) \
+  `$(TB_PARAMS_BIN) $(call tb_case,$1) '$(SIM_PARAM_OPT)'` $(call tb_plusargs,$1,$2)
 
 $(TB_PARAMS_BIN): $(TB_DIR)/akb_tb_params.c $(TB_C_HOST)
 	@mkdir -p $(dir $@)
@@ -126,8 +126,7 @@ $(addprefix $(RESULTS)/tb/,$(TB_TESTS)): $(TB_PARAMS_BIN)
 # found in its log.
 TB_VL_ROOT := $(abspath $(BUILD))/tb-verilator
 TB_VL_LIB := $(TB_VL_ROOT)/libakbdv.a
-TB_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-  --coverage-line --coverage-user --top-module tb -j 2
+TB_VL_FLAGS := $(VERILATOR_COV_FLAGS) $(VERILATOR_TOP_OPT) tb
 
 # Rebuilt on every coverage run, which also drops the old Verilator models,
 # so that no run uses a model built from older sources.
@@ -141,12 +140,12 @@ $(TB_VL_LIB): $(TB_C_LIB) FORCE
 	ar rcs $@ $(TB_VL_ROOT)/obj/*.o
 
 TB_VL_RUN = mkdir -p $2/out && rm -f $2/out/* && \
-  params=`$(TB_PARAMS_BIN) $(call tb_case,$1)` && \
+  params=`$(TB_PARAMS_BIN) $(call tb_case,$1) '$(VERILATOR_PARAM_OPT)'` && \
   model=$(TB_VL_ROOT)/`echo $$params | tr -d ' -' | tr '=' '_'` && \
   flock $$model.lock sh -c "test -x $$model/Vtb || $(VERILATOR) $(TB_VL_FLAGS) -Mdir $$model $$params \
     $(TB_SV_FILES) $(TB_VL_LIB) -CFLAGS -O2 > $$model.build.log 2>&1 || { tail -20 $$model.build.log; exit 1; }" && \
-  { nice $$model/Vtb +verilator+seed+$(TB_SEED) +verilator+error+limit+100000 \
-      +verilator+coverage+file+$2/coverage.dat $(call tb_plusargs,$1,$2) > $2/sim.log 2>&1; \
+  { nice $$model/Vtb $(call verilator_run_opts,$(TB_SEED),$2/coverage.dat) \
+      $(call tb_plusargs,$1,$2) > $2/sim.log 2>&1; \
     status=$$?; cat $2/sim.log; test $$status = 0 && ! grep -q '%Error' $2/sim.log; }
 
 TB_COVER_TESTS ?= $(TB_TESTS)

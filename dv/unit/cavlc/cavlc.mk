@@ -3,7 +3,7 @@
 CAVLC_DIR := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
 CAVLC_BUILD ?= build/unit/cavlc
 CAVLC_SEEDS ?= 1 2 3
-# SIM_CMD (from tools/tools.mk) takes -F, sources, --top, --seed and plusargs
+# SIM_CMD and its option variables come from tools/tools.mk
 VERILATOR ?= verilator
 
 CAVLC_SOURCES := $(CAVLC_DIR)/tb_cavlc.sv $(CAVLC_DIR)/cavlc_ref.c
@@ -18,7 +18,7 @@ test-cavlc:
 	@set -e; for seed in $(CAVLC_SEEDS); do \
 	  log=$(abspath $(CAVLC_BUILD))/seed$$seed.log; \
 	  if (cd $(CAVLC_BUILD) && $(SIM_CMD) -F $(CAVLC_DIR)/cavlc.f $(CAVLC_SOURCES) \
-	      --top tb_cavlc --seed $$seed +seed=$$seed) > $$log 2>&1 \
+	      $(SIM_TOP_OPT) tb_cavlc $(SIM_SEED_OPT) $$seed +seed=$$seed) > $$log 2>&1 \
 	      && grep -q "tb_cavlc: PASS" $$log; then \
 	    echo "test-cavlc: seed $$seed passed"; \
 	  else \
