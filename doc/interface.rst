@@ -845,7 +845,12 @@ to a read-only register is ignored without an error.
        CABAC slice to its first bin leaving the binarizer; 0 after reset
 
 Counters are 32 bits and wrap. RC means that a write of any value (with any
-``pstrb_i`` bit set) clears the counter. ``irq_o`` is registered: it rises in
+``pstrb_i`` bit set) clears the counter. The five counters of port transfers
+(``CNT_IN_BEATS``, ``CNT_OUT_BEATS``, ``CNT_BYTES``, ``CNT_NALS`` and
+``CNT_ABORTS``) lag the ports by exactly one cycle: a transfer is counted in
+the cycle after its handshake, so a read in the cycle of the transfer or in
+the next cycle still returns the count without it. The other counters count
+an event in the cycle in which it occurs. ``irq_o`` is registered: it rises in
 the cycle after an enabled sticky bit sets and falls in the cycle after the
 last enabled sticky bit clears.
 
@@ -860,7 +865,9 @@ Requests that meet
      - Outcome
    * - A counter write in the cycle the counter counts
      - The clear applies first and the event is counted, so the counter reads
-       the number of events of that cycle
+       the number of events of that cycle. For a transfer counter the event
+       counted is the transfer of the cycle before the write, so the clear
+       keeps the transfers of that cycle and of the write's own cycle
    * - A W1C write to ERR_STICKY in the cycle an error of the same code occurs
      - The bit stays set
    * - A W1C write that clears every sticky bit in the cycle another error
@@ -869,7 +876,8 @@ Requests that meet
    * - Errors from the ingress and the coder in one cycle
      - Both bits set and both are counted; ERR_FIRST takes the ingress error
    * - A read of a counter in the cycle it counts
-     - The value before the event
+     - The value before the event. A transfer counter returns the value
+       without the transfers of the read's cycle and of the cycle before
    * - A descriptor while the previous slice drains
      - Accepted when one of the two slice contexts is free, otherwise
        ``s_axis_tready_o`` stays low until a context frees; output order is

@@ -4,7 +4,8 @@
 // ingress and the coder set sticky bits, are counted and, while the sticky
 // register is clear, are captured as the first error. Event counters clear on
 // any write with a strobe set, and an event in the same cycle counts after
-// the clear.
+// the clear. Transfers on the stream ports are registered before they count,
+// so their counters lag the port by one cycle.
 module akb_regs
   import akb_pkg::*;
 #(
@@ -188,6 +189,36 @@ module akb_regs
   assign irq_o = irq_q;
 
   // ---------------------------------------------------------------------------
+  // Port transfer events
+  // ---------------------------------------------------------------------------
+  // The stream handshakes come from the ports too late for a 32-bit increment
+  // in the same cycle, so we register them first. These five counters
+  // therefore count a transfer one cycle after its handshake.
+  localparam int unsigned OutBytesW = $clog2(OutKeepW + 1);
+
+  logic in_beat_q;
+  logic out_beat_q;
+  logic [OutBytesW-1:0] out_bytes_q;
+  logic nal_q;
+  logic abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_beat_q   <= 1'b0;
+      out_beat_q  <= 1'b0;
+      out_bytes_q <= '0;
+      nal_q       <= 1'b0;
+      abort_q     <= 1'b0;
+    end else begin
+      in_beat_q   <= ev_in_beat_i;
+      out_beat_q  <= ev_out_beat_i;
+      out_bytes_q <= ev_out_beat_i ? OutBytesW'($countones(ev_out_keep_i)) : '0;
+      nal_q       <= ev_nal_i;
+      abort_q     <= ev_abort_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
   logic [NumCounters-1:0][ApbDataW-1:0] counter_q;
@@ -197,13 +228,13 @@ module akb_regs
     increment = '0;
     increment[CNT_ERRORS] = ApbDataW'(ingress_err_i.valid) + ApbDataW'(coder_err_i.valid);
     increment[CNT_SLICES] = ApbDataW'(ev_slice_i);
-    increment[CNT_NALS] = ApbDataW'(ev_nal_i);
+    increment[CNT_NALS] = ApbDataW'(nal_q);
     increment[CNT_MBS] = ApbDataW'(ev_mb_i);
     increment[CNT_BINS] = ApbDataW'(ev_bins_i);
-    increment[CNT_BYTES] = ev_out_beat_i ? ApbDataW'($countones(ev_out_keep_i)) : '0;
-    increment[CNT_ABORTS] = ApbDataW'(ev_abort_i);
-    increment[CNT_IN_BEATS] = ApbDataW'(ev_in_beat_i);
-    increment[CNT_OUT_BEATS] = ApbDataW'(ev_out_beat_i);
+    increment[CNT_BYTES] = ApbDataW'(out_bytes_q);
+    increment[CNT_ABORTS] = ApbDataW'(abort_q);
+    increment[CNT_IN_BEATS] = ApbDataW'(in_beat_q);
+    increment[CNT_OUT_BEATS] = ApbDataW'(out_beat_q);
     increment[CNT_BIN_CYCLES] = ev_bin_cycles_i ? ev_bin_cycles_val_i : '0;
   end
 
@@ -225,25 +256,34 @@ module akb_regs
   // First-bin latency
   // ---------------------------------------------------------------------------
   // The descriptor event reaches this block two cycles after its beat was
-  // accepted on s_axis, so the stamp is taken two cycles back.
+  // accepted on s_axis. The first-bin event comes late from the bin queue, so
+  // it is registered and used a cycle after the bin left. The stamp is taken
+  // one cycle back, which nets out both delays.
   localparam logic [ApbDataW-1:0] DescEventDelay = 32'd2;
+  localparam logic [ApbDataW-1:0] FirstBinEventDelay = 32'd1;
 
   logic [ApbDataW-1:0] cycle_q;
   logic [NumSliceCtx-1:0][ApbDataW-1:0] desc_stamp_q;
+  logic first_bin_q;
+  logic first_bin_ctx_q;
   logic [ApbDataW-1:0] first_bin_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q          <= '0;
       desc_stamp_q     <= '0;
+      first_bin_q      <= 1'b0;
+      first_bin_ctx_q  <= 1'b0;
       first_bin_last_q <= '0;
     end else begin
       cycle_q <= cycle_q + 32'd1;
       if (ev_desc_done_i) begin
-        desc_stamp_q[ev_desc_done_ctx_i] <= cycle_q - DescEventDelay;
+        desc_stamp_q[ev_desc_done_ctx_i] <= cycle_q - DescEventDelay + FirstBinEventDelay;
       end
-      if (ev_first_bin_i) begin
-        first_bin_last_q <= cycle_q - desc_stamp_q[ev_first_bin_ctx_i];
+      first_bin_q     <= ev_first_bin_i;
+      first_bin_ctx_q <= ev_first_bin_ctx_i;
+      if (first_bin_q) begin
+        first_bin_last_q <= cycle_q - desc_stamp_q[first_bin_ctx_q];
       end
     end
   end
@@ -294,6 +334,8 @@ module akb_regs
   `AKB_ASSERT_KNOWN(a_err_known, {ingress_err_i.valid, coder_err_i.valid}, clk_i, rst_ni)
   `AKB_ASSERT(a_penable_after_setup, penable_i |-> psel_i, clk_i, rst_ni)
   `AKB_ASSERT(a_irq_follows_sticky, irq_o == $past(|(sticky_q & irq_en_q)), clk_i, rst_ni)
+  `AKB_ASSERT(a_port_events, (nal_q || abort_q || out_bytes_q != '0) |-> out_beat_q, clk_i, rst_ni)
+  `AKB_ASSERT(a_abort_is_nal, abort_q |-> nal_q, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
