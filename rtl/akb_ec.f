@@ -8,6 +8,7 @@ akb_cabac_bae_pkg.sv
 prim/akb_rst_sync.sv
 prim/akb_fifo.sv
 prim/akb_ram_sp.sv
+akb_release_join.sv
 akb_neighbor.sv
 akb_ingress_mb_decode.sv
 akb_ingress_desc_check.sv

@@ -55,12 +55,13 @@ module akb_ingress_slice
   localparam int unsigned DivCountW = $clog2(DivSteps + 1);
 
   slice_ctx_t [NumSliceCtx-1:0] ctx_q;
-  logic       [NumSliceCtx-1:0] busy_q;
-  logic       [NumSliceCtx-1:0] busy_d;
-  logic       [NumSliceCtx-1:0] hdr_done_q;
-  logic       [NumSliceCtx-1:0] hdr_done_d;
-  logic       [NumSliceCtx-1:0] res_done_q;
-  logic       [NumSliceCtx-1:0] res_done_d;
+  logic       [NumSliceCtx-1:0] busy;
+  // the slice contexts read only the busy flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NumSliceCtx-1:0] freed;
+  logic       [NumSliceCtx-1:0] hdr_done;
+  logic       [NumSliceCtx-1:0] res_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                         desc_ok_q;
   logic                         ready_q;
@@ -78,49 +79,29 @@ module akb_ingress_slice
   logic       [     MbDimW-1:0] div_diff;
   logic       [       MbDimW:0] width;
 
-  assign free_o      = !(&busy_q);
-  assign alloc_idx_o = busy_q[0];
+  assign free_o      = !(&busy);
+  assign alloc_idx_o = busy[0];
 
   // context state
-  always_comb begin
-    busy_d     = busy_q;
-    hdr_done_d = hdr_done_q;
-    res_done_d = res_done_q;
-    for (int c = 0; c < NumSliceCtx; c++) begin
-      if (hdr_release_i && (hdr_release_idx_i == 1'(c))) begin
-        hdr_done_d[c] = 1'b1;
-      end
-      if (res_release_i && (res_release_idx_i == 1'(c))) begin
-        res_done_d[c] = 1'b1;
-      end
-      if (hdr_done_d[c] && res_done_d[c]) begin
-        busy_d[c]     = 1'b0;
-        hdr_done_d[c] = 1'b0;
-        res_done_d[c] = 1'b0;
-      end
+  akb_release_join #(
+      .ENTRIES(NumSliceCtx)
+  ) u_release (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_i           (alloc_i),
+      .take_idx_i       (alloc_idx_o),
       // a descriptor that fails its checks sends nothing, so nothing releases it
-      if (cancel_i && (cancel_idx_i == 1'(c))) begin
-        busy_d[c] = 1'b0;
-      end
-      if (alloc_i && (alloc_idx_o == 1'(c))) begin
-        busy_d[c]     = 1'b1;
-        hdr_done_d[c] = 1'b0;
-        res_done_d[c] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q     <= '0;
-      hdr_done_q <= '0;
-      res_done_q <= '0;
-    end else begin
-      busy_q     <= busy_d;
-      hdr_done_q <= hdr_done_d;
-      res_done_q <= res_done_d;
-    end
-  end
+      .drop_i           (cancel_i),
+      .drop_idx_i       (cancel_idx_i),
+      .hdr_release_i    (hdr_release_i),
+      .hdr_release_idx_i(hdr_release_idx_i),
+      .res_release_i    (res_release_i),
+      .res_release_idx_i(res_release_idx_i),
+      .busy_o           (busy),
+      .freed_o          (freed),
+      .hdr_done_o       (hdr_done),
+      .res_done_o       (res_done)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,10 +191,7 @@ module akb_ingress_slice
   // The disable iff of each property reads the reset synchronously.
   /* verilator lint_off SYNCASYNCNET */
   `AKB_ASSERT(a_alloc_free, alloc_i |-> free_o, clk_i, rst_ni)
-  `AKB_ASSERT(a_hdr_release_busy, hdr_release_i |-> busy_q[hdr_release_idx_i], clk_i, rst_ni)
-  `AKB_ASSERT(a_res_release_busy, res_release_i |-> busy_q[res_release_idx_i], clk_i, rst_ni)
   `AKB_ASSERT(a_no_step_while_dividing, mb_next_i |-> !div_busy_q && !desc0_i, clk_i, rst_ni)
-  `AKB_ASSERT_KNOWN(a_release_known, {hdr_release_i, res_release_i}, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

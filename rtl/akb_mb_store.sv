@@ -49,13 +49,10 @@ module akb_mb_store
   logic                                 res_slot_q;
 
   mb_desc_t [NumSlots-1:0]              desc_q;
-  logic     [NumSlots-1:0]              busy_q;
-  logic     [NumSlots-1:0]              busy_d;
+  logic     [NumSlots-1:0]              busy;
   logic     [NumSlots-1:0]              freed;
-  logic     [NumSlots-1:0]              hdr_done_q;
-  logic     [NumSlots-1:0]              hdr_done_d;
-  logic     [NumSlots-1:0]              res_done_q;
-  logic     [NumSlots-1:0]              res_done_d;
+  logic     [NumSlots-1:0]              hdr_done;
+  logic     [NumSlots-1:0]              res_done;
 
   // slot RAMs
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
@@ -125,60 +122,37 @@ module akb_mb_store
   assign slot_desc_o = desc_q;
 
   // busy until both consumers have released
-  always_comb begin
-    busy_d     = busy_q;
-    freed      = '0;
-    hdr_done_d = hdr_done_q;
-    res_done_d = res_done_q;
-    for (int s = 0; s < NumSlots; s++) begin
-      if (hdr_release_i && (hdr_release_slot_i == 1'(s))) begin
-        hdr_done_d[s] = 1'b1;
-      end
-      if (res_release_i && (res_release_slot_i == 1'(s))) begin
-        res_done_d[s] = 1'b1;
-      end
-      freed[s] = hdr_done_d[s] && res_done_d[s];
-      if (freed[s]) begin
-        busy_d[s]     = 1'b0;
-        hdr_done_d[s] = 1'b0;
-        res_done_d[s] = 1'b0;
-      end
-      if (commit_i && (commit_slot_i == 1'(s))) begin
-        busy_d[s]     = 1'b1;
-        hdr_done_d[s] = 1'b0;
-        res_done_d[s] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q     <= '0;
-      hdr_done_q <= '0;
-      res_done_q <= '0;
-    end else begin
-      busy_q     <= busy_d;
-      hdr_done_q <= hdr_done_d;
-      res_done_q <= res_done_d;
-    end
-  end
+  akb_release_join #(
+      .ENTRIES(NumSlots)
+  ) u_release (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_i           (commit_i),
+      .take_idx_i       (commit_slot_i),
+      .drop_i           (1'b0),
+      .drop_idx_i       (1'b0),
+      .hdr_release_i    (hdr_release_i),
+      .hdr_release_idx_i(hdr_release_slot_i),
+      .res_release_i    (res_release_i),
+      .res_release_idx_i(res_release_slot_i),
+      .busy_o           (busy),
+      .freed_o          (freed),
+      .hdr_done_o       (hdr_done),
+      .res_done_o       (res_done)
+  );
 
   // A slot reads free in the cycle of its last release, so that one-beat
   // macroblocks keep both slots turning over at one every two cycles.
-  assign slot_busy_o = busy_q & ~freed;
+  assign slot_busy_o = busy & ~freed;
 
   // protocol checks
   // The disable iff of each property reads the reset synchronously.
   /* verilator lint_off SYNCASYNCNET */
-  `AKB_ASSERT(a_commit_free_slot, commit_i |-> !busy_q[commit_slot_i], clk_i, rst_ni)
-  `AKB_ASSERT(a_hdr_release_busy,
-              hdr_release_i |-> busy_q[hdr_release_slot_i] && !hdr_done_q[hdr_release_slot_i],
-              clk_i, rst_ni)
-  `AKB_ASSERT(a_res_release_busy,
-              res_release_i |-> busy_q[res_release_slot_i] && !res_done_q[res_release_slot_i],
-              clk_i, rst_ni)
-  `AKB_ASSERT(a_hdr_read_busy, hdr_rd_en_i |-> busy_q[hdr_rd_slot_i], clk_i, rst_ni)
-  `AKB_ASSERT(a_res_read_busy, res_rd_en_i |-> busy_q[res_rd_slot_i], clk_i, rst_ni)
+  `AKB_ASSERT(a_commit_free_slot, commit_i |-> !busy[commit_slot_i], clk_i, rst_ni)
+  `AKB_ASSERT(a_hdr_release_once, hdr_release_i |-> !hdr_done[hdr_release_slot_i], clk_i, rst_ni)
+  `AKB_ASSERT(a_res_release_once, res_release_i |-> !res_done[res_release_slot_i], clk_i, rst_ni)
+  `AKB_ASSERT(a_hdr_read_busy, hdr_rd_en_i |-> busy[hdr_rd_slot_i], clk_i, rst_ni)
+  `AKB_ASSERT(a_res_read_busy, res_rd_en_i |-> busy[res_rd_slot_i], clk_i, rst_ni)
   `AKB_ASSERT_KNOWN(a_wr_en_known, wr_en_i, clk_i, rst_ni)
   `AKB_ASSERT_KNOWN(a_commit_known, commit_i, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
