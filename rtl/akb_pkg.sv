@@ -43,7 +43,7 @@ package akb_pkg;
 
   // field-list entry coding
   typedef enum logic [1:0] {
-    ENT_U  = 2'd0,
+    ENT_U = 2'd0,
     ENT_UE = 2'd1,
     ENT_SE = 2'd2,
     ENT_RESERVED = 2'd3
@@ -61,58 +61,58 @@ package akb_pkg;
   // Parameter-set record, first beat
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [213:0]          reserved;       // 255:42
-    logic [EntryCountW-1:0] entry_count;   // 41:32
-    logic [12:0]           reserved1;      // 31:19
-    logic [1:0]            nal_ref_idc;    // 18:17
-    logic [4:0]            nal_unit_type;  // 16:12
-    logic [TagW-1:0]       stream_tag;     // 11:4
-    logic [3:0]            kind;           // 3:0
+    logic [213:0]           reserved;       // 255:42
+    logic [EntryCountW-1:0] entry_count;    // 41:32
+    logic [12:0]            reserved1;      // 31:19
+    logic [1:0]             nal_ref_idc;    // 18:17
+    logic [4:0]             nal_unit_type;  // 16:12
+    logic [TagW-1:0]        stream_tag;     // 11:4
+    logic [3:0]             kind;           // 3:0
   } ps_hdr_beat_t;
 
   // ---------------------------------------------------------------------------
   // Slice descriptor, two fixed beats
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [56:0]            reserved;                     // 255:199
-    logic [EntryCountW-1:0] tail_entry_count;             // 198:189
-    logic                   direct_8x8_inference_flag;    // 188
-    logic                   transform_8x8_mode_flag;      // 187
-    logic signed [3:0]      slice_beta_offset_div2;       // 186:183
-    logic signed [3:0]      slice_alpha_c0_offset_div2;   // 182:179
-    logic [1:0]             disable_deblocking_filter_idc;  // 178:177
-    logic                   deblocking_filter_control_present_flag;  // 176
-    logic signed [6:0]      slice_qp_delta;               // 175:169
-    logic signed [6:0]      pic_init_qp_minus26;          // 168:162
-    logic [1:0]             cabac_init_idc;               // 161:160
-    logic                   entropy_coding_mode_flag;     // 159
-    logic [4:0]             num_ref_idx_l1_active_minus1; // 158:154
-    logic [4:0]             num_ref_idx_l0_active_minus1; // 153:149
-    logic                   num_ref_idx_active_override_flag;  // 148
-    logic                   direct_spatial_mv_pred_flag;  // 147
-    logic                   slice_group_flag;             // 146
-    logic                   redundant_pic_cnt_present_flag;  // 145
-    logic                   delta_pic_order_always_zero_flag;  // 144
+    logic [56:0]            reserved;                                      // 255:199
+    logic [EntryCountW-1:0] tail_entry_count;                              // 198:189
+    logic                   direct_8x8_inference_flag;                     // 188
+    logic                   transform_8x8_mode_flag;                       // 187
+    logic signed [3:0]      slice_beta_offset_div2;                        // 186:183
+    logic signed [3:0]      slice_alpha_c0_offset_div2;                    // 182:179
+    logic [1:0]             disable_deblocking_filter_idc;                 // 178:177
+    logic                   deblocking_filter_control_present_flag;        // 176
+    logic signed [6:0]      slice_qp_delta;                                // 175:169
+    logic signed [6:0]      pic_init_qp_minus26;                           // 168:162
+    logic [1:0]             cabac_init_idc;                                // 161:160
+    logic                   entropy_coding_mode_flag;                      // 159
+    logic [4:0]             num_ref_idx_l1_active_minus1;                  // 158:154
+    logic [4:0]             num_ref_idx_l0_active_minus1;                  // 153:149
+    logic                   num_ref_idx_active_override_flag;              // 148
+    logic                   direct_spatial_mv_pred_flag;                   // 147
+    logic                   slice_group_flag;                              // 146
+    logic                   redundant_pic_cnt_present_flag;                // 145
+    logic                   delta_pic_order_always_zero_flag;              // 144
     logic                   bottom_field_pic_order_in_frame_present_flag;  // 143
-    logic [3:0]             log2_max_pic_order_cnt_lsb_minus4;  // 142:139
-    logic [15:0]            pic_order_cnt_lsb;            // 138:123
-    logic [1:0]             pic_order_cnt_type;           // 122:121
-    logic [15:0]            idr_pic_id;                   // 120:105
-    logic [3:0]             log2_max_frame_num_minus4;    // 104:101
-    logic [15:0]            frame_num;                    // 100:85
-    logic [7:0]             pic_parameter_set_id;         // 84:77
-    logic [3:0]             slice_type;                   // 76:73
-    logic [MbAddrW-1:0]     first_mb_in_slice;            // 72:55
-    logic [MbDimW-1:0]      pic_height_in_mbs_minus1;     // 54:45
-    logic [MbDimW-1:0]      pic_width_in_mbs_minus1;      // 44:35
-    logic [2:0]             bit_depth_chroma_minus8;      // 34:32
-    logic [2:0]             bit_depth_luma_minus8;        // 31:29
-    logic [1:0]             chroma_format_idc;            // 28:27
-    logic [7:0]             profile_idc;                  // 26:19
-    logic [1:0]             nal_ref_idc;                  // 18:17
-    logic [4:0]             nal_unit_type;                // 16:12
-    logic [TagW-1:0]        stream_tag;                   // 11:4
-    logic [3:0]             kind;                         // 3:0
+    logic [3:0]             log2_max_pic_order_cnt_lsb_minus4;             // 142:139
+    logic [15:0]            pic_order_cnt_lsb;                             // 138:123
+    logic [1:0]             pic_order_cnt_type;                            // 122:121
+    logic [15:0]            idr_pic_id;                                    // 120:105
+    logic [3:0]             log2_max_frame_num_minus4;                     // 104:101
+    logic [15:0]            frame_num;                                     // 100:85
+    logic [7:0]             pic_parameter_set_id;                          // 84:77
+    logic [3:0]             slice_type;                                    // 76:73
+    logic [MbAddrW-1:0]     first_mb_in_slice;                             // 72:55
+    logic [MbDimW-1:0]      pic_height_in_mbs_minus1;                      // 54:45
+    logic [MbDimW-1:0]      pic_width_in_mbs_minus1;                       // 44:35
+    logic [2:0]             bit_depth_chroma_minus8;                       // 34:32
+    logic [2:0]             bit_depth_luma_minus8;                         // 31:29
+    logic [1:0]             chroma_format_idc;                             // 28:27
+    logic [7:0]             profile_idc;                                   // 26:19
+    logic [1:0]             nal_ref_idc;                                   // 18:17
+    logic [4:0]             nal_unit_type;                                 // 16:12
+    logic [TagW-1:0]        stream_tag;                                    // 11:4
+    logic [3:0]             kind;                                          // 3:0
   } slice_desc0_t;
 
   typedef struct packed {
@@ -136,7 +136,7 @@ package akb_pkg;
     logic               idr;
     logic               cabac;
     logic [MbAddrW-1:0] pic_size_in_mbs;
-    logic signed [7:0]  slice_qp;  // SliceQPY
+    logic signed [7:0]  slice_qp;         // SliceQPY
   } slice_ctx_t;
 
   // ---------------------------------------------------------------------------
@@ -173,13 +173,13 @@ package akb_pkg;
   // Macroblock types
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    CLS_I_NXN     = 3'd0,
-    CLS_I_16X16   = 3'd1,
-    CLS_I_PCM     = 3'd2,
-    CLS_P_SKIP    = 3'd3,
-    CLS_B_SKIP    = 3'd4,
-    CLS_B_DIRECT  = 3'd5,  // B_Direct_16x16
-    CLS_INTER     = 3'd6
+    CLS_I_NXN    = 3'd0,
+    CLS_I_16X16  = 3'd1,
+    CLS_I_PCM    = 3'd2,
+    CLS_P_SKIP   = 3'd3,
+    CLS_B_SKIP   = 3'd4,
+    CLS_B_DIRECT = 3'd5,  // B_Direct_16x16
+    CLS_INTER    = 3'd6
   } mb_class_e;
 
   typedef enum logic [1:0] {
@@ -220,18 +220,18 @@ package akb_pkg;
   // skipped macroblock stores zeros.
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    mb_class_e                             mb_class;
-    logic [3:0][TcW-1:0]                   luma_tc;
-    logic [1:0][3:0][TcW-1:0]              chroma_tc;      // [Cr, Cb][edge index]
-    logic [3:0]                            luma_cbf;
-    logic                                  luma_dc_cbf;
-    logic [1:0]                            chroma_dc_cbf;  // [Cr, Cb]
-    logic [1:0][3:0]                       chroma_ac_cbf;  // [Cr, Cb][edge index]
-    logic [5:0]                            cbp;
-    logic                                  chroma_pred_nonzero;
-    logic                                  transform_8x8;
-    logic [1:0][1:0]                       ref_gt0;        // [list][edge 8x8]
-    logic [1:0][3:0][1:0][AbsMvdW-1:0]     abs_mvd;        // [list][edge 4x4][y, x]
+    mb_class_e                         mb_class;
+    logic [3:0][TcW-1:0]               luma_tc;
+    logic [1:0][3:0][TcW-1:0]          chroma_tc;            // [Cr, Cb][edge index]
+    logic [3:0]                        luma_cbf;
+    logic                              luma_dc_cbf;
+    logic [1:0]                        chroma_dc_cbf;        // [Cr, Cb]
+    logic [1:0][3:0]                   chroma_ac_cbf;        // [Cr, Cb][edge index]
+    logic [5:0]                        cbp;
+    logic                              chroma_pred_nonzero;
+    logic                              transform_8x8;
+    logic [1:0][1:0]                   ref_gt0;              // [list][edge 8x8]
+    logic [1:0][3:0][1:0][AbsMvdW-1:0] abs_mvd;              // [list][edge 4x4][y, x]
   } nbr_edge_t;
 
   localparam int unsigned NbrEdgeW = $bits(nbr_edge_t);
@@ -240,33 +240,33 @@ package akb_pkg;
   // Macroblock descriptor held in a store slot
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                              ctx;             // slice context
-    logic [MbAddrW-1:0]                mb_addr;
-    logic                              last_in_slice;
-    mb_class_e                         mb_class;
-    logic [5:0]                        mb_type;         // as coded for the slice type
-    logic [4:0]                        i_type;          // I-slice numbering when intra
-    logic                              intra;
-    logic [3:0][3:0]                   sub_mb_type;
-    logic                              transform_8x8;
-    logic [5:0]                        cbp;             // effective, Intra 16x16 included
-    logic signed [6:0]                 mb_qp_delta;
-    logic [15:0]                       prev_intra_pred_mode_flag;
-    logic [15:0][2:0]                  rem_intra_pred_mode;
-    logic [1:0]                        intra_chroma_pred_mode;
-    logic [1:0][3:0][4:0]              ref_idx;         // [list][8x8 or partition]
-    logic [1:0][15:0]                  mvd_valid;       // [list][4x4 block]: entry is coded
-    logic [1:0][15:0][1:0][LevelW-1:0] mvd;             // [list][4x4 block][y, x]
-    logic [BeatAddrW-1:0]              first_block_beat;
-    logic [BeatAddrW-1:0]              num_beats;
-    logic [15:0][TcW-1:0]              luma_tc;         // by luma4x4BlkIdx
-    logic [TcW-1:0]                    luma_dc_tc;
-    logic [1:0][7:0][TcW-1:0]          chroma_ac_tc;    // [Cr, Cb][chroma4x4BlkIdx]
-    logic [1:0][TcW-1:0]               chroma_dc_tc;    // [Cr, Cb]
-    logic                              left_avail;
-    logic                              top_avail;
-    nbr_edge_t                         left;
-    nbr_edge_t                         top;
+    logic ctx;  // slice context
+    logic [MbAddrW-1:0] mb_addr;
+    logic last_in_slice;
+    mb_class_e mb_class;
+    logic [5:0] mb_type;  // as coded for the slice type
+    logic [4:0] i_type;  // I-slice numbering when intra
+    logic intra;
+    logic [3:0][3:0] sub_mb_type;
+    logic transform_8x8;
+    logic [5:0] cbp;  // effective, Intra 16x16 included
+    logic signed [6:0] mb_qp_delta;
+    logic [15:0] prev_intra_pred_mode_flag;
+    logic [15:0][2:0] rem_intra_pred_mode;
+    logic [1:0] intra_chroma_pred_mode;
+    logic [1:0][3:0][4:0] ref_idx;  // [list][8x8 or partition]
+    logic [1:0][15:0] mvd_valid;  // [list][4x4 block]: entry is coded
+    logic [1:0][15:0][1:0][LevelW-1:0] mvd;  // [list][4x4 block][y, x]
+    logic [BeatAddrW-1:0] first_block_beat;
+    logic [BeatAddrW-1:0] num_beats;
+    logic [15:0][TcW-1:0] luma_tc;  // by luma4x4BlkIdx
+    logic [TcW-1:0] luma_dc_tc;
+    logic [1:0][7:0][TcW-1:0] chroma_ac_tc;  // [Cr, Cb][chroma4x4BlkIdx]
+    logic [1:0][TcW-1:0] chroma_dc_tc;  // [Cr, Cb]
+    logic left_avail;
+    logic top_avail;
+    nbr_edge_t left;
+    nbr_edge_t top;
   } mb_desc_t;
 
   // ---------------------------------------------------------------------------
@@ -421,11 +421,11 @@ package akb_pkg;
 
   // a bin with its context state, as the arithmetic coder takes it
   typedef struct packed {
-    bin_kind_e                kind;
-    logic                     value;
-    logic                     mps;
-    logic [CtxStateW-1:0]     state;      // pStateIdx
-    logic [3:0][7:0]          range_lps;  // rangeTabLPS[pStateIdx][qRangeIdx 0..3]
+    bin_kind_e            kind;
+    logic                 value;
+    logic                 mps;
+    logic [CtxStateW-1:0] state;      // pStateIdx
+    logic [3:0][7:0]      range_lps;  // rangeTabLPS[pStateIdx][qRangeIdx 0..3]
   } coded_bin_t;
 
   typedef struct packed {
@@ -566,22 +566,23 @@ package akb_pkg;
   endfunction
 
   // Prediction modes of partitions 0 and 1 of B types 0..22 (table 7-14)
-  localparam pred_mode_e B_PART0_PRED [23] = '{
-    PRED_DIRECT, PRED_L0, PRED_L1, PRED_BI, PRED_L0, PRED_L0,
-    PRED_L1, PRED_L1, PRED_L0, PRED_L0, PRED_L1, PRED_L1,
-    PRED_L0, PRED_L0, PRED_L1, PRED_L1, PRED_BI, PRED_BI,
-    PRED_BI, PRED_BI, PRED_BI, PRED_BI, PRED_BI
+  // verilog_format: off
+  localparam pred_mode_e B_PART0_PRED[23] = '{
+      PRED_DIRECT, PRED_L0, PRED_L1, PRED_BI, PRED_L0, PRED_L0,
+      PRED_L1, PRED_L1, PRED_L0, PRED_L0, PRED_L1, PRED_L1,
+      PRED_L0, PRED_L0, PRED_L1, PRED_L1, PRED_BI, PRED_BI,
+      PRED_BI, PRED_BI, PRED_BI, PRED_BI, PRED_BI
   };
-  localparam pred_mode_e B_PART1_PRED [23] = '{
-    PRED_DIRECT, PRED_L0, PRED_L1, PRED_BI, PRED_L0, PRED_L0,
-    PRED_L1, PRED_L1, PRED_L1, PRED_L1, PRED_L0, PRED_L0,
-    PRED_BI, PRED_BI, PRED_BI, PRED_BI, PRED_L0, PRED_L0,
-    PRED_L1, PRED_L1, PRED_BI, PRED_BI, PRED_BI
+  localparam pred_mode_e B_PART1_PRED[23] = '{
+      PRED_DIRECT, PRED_L0, PRED_L1, PRED_BI, PRED_L0, PRED_L0,
+      PRED_L1, PRED_L1, PRED_L1, PRED_L1, PRED_L0, PRED_L0,
+      PRED_BI, PRED_BI, PRED_BI, PRED_BI, PRED_L0, PRED_L0,
+      PRED_L1, PRED_L1, PRED_BI, PRED_BI, PRED_BI
   };
+  // verilog_format: on
 
   // Prediction mode of partition 0 or 1 of a non-8x8 inter type
-  function automatic pred_mode_e part_pred_mode(slice_kind_e kind, logic [5:0] mb_type,
-                                               logic part);
+  function automatic pred_mode_e part_pred_mode(slice_kind_e kind, logic [5:0] mb_type, logic part);
     if (kind == SLICE_P) begin
       part_pred_mode = PRED_L0;
     end else if (mb_type > B_8X8) begin
@@ -626,8 +627,7 @@ package akb_pkg;
   endfunction
 
   // luma4x4BlkIdx of the first 4x4 block of sub-partition n of 8x8 block b
-  function automatic logic [3:0] sub_part_block(logic [1:0] b, sub_shape_e shape,
-                                                logic [1:0] n);
+  function automatic logic [3:0] sub_part_block(logic [1:0] b, sub_shape_e shape, logic [1:0] n);
     logic [1:0] offset;
     unique case (shape)
       SUB_8X8: offset = 2'd0;
@@ -644,34 +644,36 @@ package akb_pkg;
 
   // codeNum of each coded_block_pattern value, Recommendation table 9-4; the
   // entries of chroma pattern 3 are padding
-  localparam logic [5:0] CBP_CODE_INTRA [64] = '{
-    6'd3, 6'd29, 6'd30, 6'd17, 6'd31, 6'd18, 6'd37, 6'd8,
-    6'd32, 6'd38, 6'd19, 6'd9, 6'd20, 6'd10, 6'd11, 6'd2,
-    6'd16, 6'd33, 6'd34, 6'd21, 6'd35, 6'd22, 6'd39, 6'd4,
-    6'd36, 6'd40, 6'd23, 6'd5, 6'd24, 6'd6, 6'd7, 6'd1,
-    6'd41, 6'd42, 6'd43, 6'd25, 6'd44, 6'd26, 6'd46, 6'd12,
-    6'd45, 6'd47, 6'd27, 6'd13, 6'd28, 6'd14, 6'd15, 6'd0,
-    6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0,
-    6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0
+  // verilog_format: off
+  localparam logic [5:0] CBP_CODE_INTRA[64] = '{
+      6'd3, 6'd29, 6'd30, 6'd17, 6'd31, 6'd18, 6'd37, 6'd8,
+      6'd32, 6'd38, 6'd19, 6'd9, 6'd20, 6'd10, 6'd11, 6'd2,
+      6'd16, 6'd33, 6'd34, 6'd21, 6'd35, 6'd22, 6'd39, 6'd4,
+      6'd36, 6'd40, 6'd23, 6'd5, 6'd24, 6'd6, 6'd7, 6'd1,
+      6'd41, 6'd42, 6'd43, 6'd25, 6'd44, 6'd26, 6'd46, 6'd12,
+      6'd45, 6'd47, 6'd27, 6'd13, 6'd28, 6'd14, 6'd15, 6'd0,
+      6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0,
+      6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0
   };
-  localparam logic [5:0] CBP_CODE_INTER [64] = '{
-    6'd0, 6'd2, 6'd3, 6'd7, 6'd4, 6'd8, 6'd17, 6'd13,
-    6'd5, 6'd18, 6'd9, 6'd14, 6'd10, 6'd15, 6'd16, 6'd11,
-    6'd1, 6'd32, 6'd33, 6'd36, 6'd34, 6'd37, 6'd44, 6'd40,
-    6'd35, 6'd45, 6'd38, 6'd41, 6'd39, 6'd42, 6'd43, 6'd19,
-    6'd6, 6'd24, 6'd25, 6'd20, 6'd26, 6'd21, 6'd46, 6'd28,
-    6'd27, 6'd47, 6'd22, 6'd29, 6'd23, 6'd30, 6'd31, 6'd12,
-    6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0,
-    6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0
+  localparam logic [5:0] CBP_CODE_INTER[64] = '{
+      6'd0, 6'd2, 6'd3, 6'd7, 6'd4, 6'd8, 6'd17, 6'd13,
+      6'd5, 6'd18, 6'd9, 6'd14, 6'd10, 6'd15, 6'd16, 6'd11,
+      6'd1, 6'd32, 6'd33, 6'd36, 6'd34, 6'd37, 6'd44, 6'd40,
+      6'd35, 6'd45, 6'd38, 6'd41, 6'd39, 6'd42, 6'd43, 6'd19,
+      6'd6, 6'd24, 6'd25, 6'd20, 6'd26, 6'd21, 6'd46, 6'd28,
+      6'd27, 6'd47, 6'd22, 6'd29, 6'd23, 6'd30, 6'd31, 6'd12,
+      6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0,
+      6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0, 6'd0
   };
-  localparam logic [5:0] CBP_CODE_INTRA_MONO [16] = '{
-    6'd1, 6'd10, 6'd11, 6'd6, 6'd12, 6'd7, 6'd14, 6'd2,
-    6'd13, 6'd15, 6'd8, 6'd3, 6'd9, 6'd4, 6'd5, 6'd0
+  localparam logic [5:0] CBP_CODE_INTRA_MONO[16] = '{
+      6'd1, 6'd10, 6'd11, 6'd6, 6'd12, 6'd7, 6'd14, 6'd2,
+      6'd13, 6'd15, 6'd8, 6'd3, 6'd9, 6'd4, 6'd5, 6'd0
   };
-  localparam logic [5:0] CBP_CODE_INTER_MONO [16] = '{
-    6'd0, 6'd1, 6'd2, 6'd5, 6'd3, 6'd6, 6'd14, 6'd10,
-    6'd4, 6'd15, 6'd7, 6'd11, 6'd8, 6'd12, 6'd13, 6'd9
+  localparam logic [5:0] CBP_CODE_INTER_MONO[16] = '{
+      6'd0, 6'd1, 6'd2, 6'd5, 6'd3, 6'd6, 6'd14, 6'd10,
+      6'd4, 6'd15, 6'd7, 6'd11, 6'd8, 6'd12, 6'd13, 6'd9
   };
+  // verilog_format: on
 
   function automatic logic [5:0] cbp_code_num(logic [5:0] cbp, logic chroma_present,
                                               logic intra_nxn);
