@@ -56,7 +56,10 @@ Units
    * - ``akb_cabac_bae``
      - Two-bin binary arithmetic coder
    * - ``akb_assembler``
-     - Splicing, NAL framing, emulation prevention, output, statistics
+     - Splicing, NAL framing, emulation prevention, output, statistics; the
+       front end (``akb_assembler_front``), the discard after an abort
+       (``akb_assembler_discard``) and the ``cabac_zero_word`` count
+       (``akb_assembler_pad``) are modules of their own
    * - ``akb_regs``
      - APB4 registers, error capture, counters, interrupt
    * - ``akb_fifo``, ``akb_ram_sp``, ``akb_rst_sync``

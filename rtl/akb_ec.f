@@ -5,6 +5,7 @@ akb_cavlc_pkg.sv
 akb_cabac_bin_pkg.sv
 akb_cabac_res_pkg.sv
 akb_cabac_bae_pkg.sv
+akb_assembler_pkg.sv
 prim/akb_rst_sync.sv
 prim/akb_fifo.sv
 prim/akb_ram_sp.sv
@@ -45,6 +46,9 @@ akb_cabac_bae_out.sv
 akb_cabac_bae.sv
 akb_res_router.sv
 akb_ep.sv
+akb_assembler_front.sv
+akb_assembler_discard.sv
+akb_assembler_pad.sv
 akb_assembler_pack.sv
 akb_assembler.sv
 akb_regs.sv
