@@ -42,7 +42,9 @@ Units
    * - ``akb_neighbor``
      - Top-edge state RAMs, left-edge flops, availability
    * - ``akb_hdr_writer``
-     - Parameter sets, slice header, CAVLC macroblock layer, I_PCM samples
+     - Parameter sets, slice header, CAVLC macroblock layer, I_PCM samples;
+       ``akb_hdr_writer_plan`` picks the syntax items of each token and
+       ``akb_hdr_writer_field`` gives the value of each item
    * - ``akb_res_router``
      - Sends each slice's residual tokens to the coder of its entropy mode and
        merges the coders' words in slice order

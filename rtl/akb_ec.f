@@ -6,6 +6,7 @@ akb_cabac_bin_pkg.sv
 akb_cabac_res_pkg.sv
 akb_cabac_bae_pkg.sv
 akb_assembler_pkg.sv
+akb_hdr_writer_pkg.sv
 prim/akb_rst_sync.sv
 prim/akb_fifo.sv
 prim/akb_ram_sp.sv
@@ -24,6 +25,8 @@ akb_hdr_writer_eg.sv
 akb_hdr_writer_mb.sv
 akb_hdr_writer_pack.sv
 akb_hdr_writer_pcm.sv
+akb_hdr_writer_plan.sv
+akb_hdr_writer_field.sv
 akb_hdr_writer.sv
 akb_cavlc_stats.sv
 akb_cavlc_scan.sv

@@ -1,19 +1,21 @@
 // Header and Exp-Golomb writer
 //
 // We turn the ingress header tokens into the assembler's command stream. When
-// a token leaves the queue it is decoded into the set of syntax items it needs
-// (parameter-set entries, slice header fields, CAVLC macroblock-layer fields),
-// and the sequencer then emits one item a cycle, so absent fields cost no
-// cycle. Items pass through the Exp-Golomb coder into the field packer, which
-// fills 64-bit CMD_BITS words and flushes them ahead of every other command.
-// In a CABAC slice the arithmetic coder writes the macroblocks, so we add only
-// the alignment, the splices, the I_PCM samples and a mark per macroblock,
-// which the assembler pairs with the coder's macroblock end.
+// a token leaves the queue, akb_hdr_writer_plan decodes it into the set of
+// syntax items it needs (parameter-set entries, slice header fields, CAVLC
+// macroblock-layer fields), and the sequencer then emits one item a cycle, so
+// absent fields cost no cycle. Items pass through the Exp-Golomb coder into
+// the field packer, which fills 64-bit CMD_BITS words and flushes them ahead
+// of every other command. In a CABAC slice the arithmetic coder writes the
+// macroblocks, so we add only the alignment, the splices, the I_PCM samples
+// and a mark per macroblock, which the assembler pairs with the coder's
+// macroblock end.
 
 `include "akb_assert.svh"
 
 module akb_hdr_writer
   import akb_pkg::*;
+  import akb_hdr_writer_pkg::*;
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -35,137 +37,6 @@ module akb_hdr_writer
     output hdr_cmd_t                     cmd_o,
     output logic                         idle_o
 );
-
-  // Syntax items in the order they are written. A token needs a subset, and
-  // the subsets of the different token kinds are each in this order.
-  typedef enum logic [5:0] {
-    IT_PS_START,
-    IT_SL_START,
-    IT_FIRST_MB,
-    IT_SLICE_TYPE,
-    IT_PPS_ID,
-    IT_FRAME_NUM,
-    IT_IDR_PIC_ID,
-    IT_POC_LSB,
-    IT_DPOC_BOTTOM,
-    IT_DPOC_0,
-    IT_DPOC_1,
-    IT_DIRECT_SPATIAL,
-    IT_OVERRIDE,
-    IT_NUM_REF_L0,
-    IT_NUM_REF_L1,
-    IT_ENTRY,
-    IT_CABAC_INIT,
-    IT_SLICE_QP,
-    IT_DEBLOCK_IDC,
-    IT_ALPHA,
-    IT_BETA,
-    IT_CABAC_ALIGN,
-    IT_HDR_MARK,
-    IT_HDR_SPLICE,
-    IT_SHORT_MB,
-    IT_SKIP_RUN,
-    IT_MB_TYPE,
-    IT_PCM_ALIGN,
-    IT_PCM_SAMPLES,
-    IT_PCM_SPLICE,
-    IT_T8_FIRST,
-    IT_INTRA_MODES,
-    IT_CHROMA_MODE,
-    IT_SUB_TYPES,
-    IT_REF_L0,
-    IT_REF_L1,
-    IT_MVD_L0,
-    IT_MVD_L1,
-    IT_CBP,
-    IT_T8_SECOND,
-    IT_QP_DELTA,
-    IT_SPLICE,
-    IT_MARK,
-    IT_END
-  } item_e;
-
-  localparam int unsigned NumItems = int'(IT_END) + 1;
-
-  typedef logic [NumItems-1:0] item_set_t;
-
-  localparam int unsigned SuffixW = 2;
-  localparam int unsigned SuffixLenW = 2;
-
-  // a field for the Exp-Golomb coder, with fixed bits to append to its code
-  typedef struct packed {
-    hdr_cmd_t              cmd;
-    entry_coding_e         coding;
-    logic [SuffixW-1:0]    suffix;
-    logic [SuffixLenW-1:0] suffix_len;
-  } field_t;
-
-  function automatic item_e first_item(item_set_t items);
-    first_item = IT_END;
-    for (int i = NumItems - 1; i >= 0; i--) begin
-      if (items[i]) first_item = item_e'(i);
-    end
-  endfunction
-
-  function automatic logic [1:0] first_of4(logic [3:0] bits);
-    first_of4 = '0;
-    for (int i = 3; i >= 0; i--) begin
-      if (bits[i]) first_of4 = 2'(i);
-    end
-  endfunction
-
-  function automatic logic [3:0] first_of16(logic [15:0] bits);
-    first_of16 = '0;
-    for (int i = 15; i >= 0; i--) begin
-      if (bits[i]) first_of16 = 4'(i);
-    end
-  endfunction
-
-  function automatic field_t field_u(logic [FieldW-1:0] value, logic [FieldLenW-1:0] len);
-    field_u = '0;
-    field_u.cmd.kind = CMD_BITS;
-    field_u.cmd.len = len;
-    field_u.cmd.data = value;
-    field_u.coding = ENT_U;
-  endfunction
-
-  function automatic field_t field_ue(logic [31:0] value);
-    field_ue = '0;
-    field_ue.cmd.kind = CMD_BITS;
-    field_ue.cmd.len = '0;
-    field_ue.cmd.data = FieldW'(value);
-    field_ue.coding = ENT_UE;
-  endfunction
-
-  function automatic field_t field_se(logic signed [31:0] value);
-    field_se = '0;
-    field_se.cmd.kind = CMD_BITS;
-    field_se.cmd.len = '0;
-    field_se.cmd.data = FieldW'(unsigned'(value));
-    field_se.coding = ENT_SE;
-  endfunction
-
-  function automatic field_t field_cmd(cmd_kind_e kind, logic [FieldW-1:0] data);
-    field_cmd = '0;
-    field_cmd.cmd.kind = kind;
-    field_cmd.cmd.len = '0;
-    field_cmd.cmd.data = data;
-    field_cmd.coding = ENT_U;
-  endfunction
-
-  // RawMbBits = 256 * BitDepthY + 2 * MbWidthC * MbHeightC * BitDepthC
-  function automatic logic [RawMbBitsW-1:0] raw_mb_bits(
-      logic [1:0] chroma_format, logic [2:0] depth_luma_minus8, logic [2:0] depth_chroma_minus8);
-    logic [RawMbBitsW-1:0] luma;
-    logic [RawMbBitsW-1:0] chroma;
-    luma   = RawMbBitsW'(depth_luma_minus8) + RawMbBitsW'(8);
-    chroma = RawMbBitsW'(depth_chroma_minus8) + RawMbBitsW'(8);
-    unique case (chroma_format)
-      2'd1: raw_mb_bits = (luma << 8) + (chroma << 7);
-      2'd2: raw_mb_bits = (luma << 8) + (chroma << 8);
-      default: raw_mb_bits = luma << 8;
-    endcase
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Token intake
@@ -241,79 +112,35 @@ module akb_hdr_writer
   // Token decode
   // ---------------------------------------------------------------------------
 
-  // slice state, updated as tokens are taken
-  logic                               in_slice_q;
-  logic                               slice_ctx_q;
-  logic       [EntryCountW-1:0]       tail_left_q;
-  logic       [    MbAddrW-1:0]       skip_run_q;
-  logic       [    MbAddrW-1:0]       mb_count_q;
-
-  logic                               load;
-  logic                               tok_ctx;
+  logic                             load;
+  logic                             tok_ctx;
   // Contexts and descriptors carry fields for the other units as well.
   /* verilator lint_off UNUSEDSIGNAL */
-  slice_ctx_t                         dctx;
-  mb_desc_t                           ddesc;
+  slice_ctx_t                       dctx;
+  mb_desc_t                         ddesc;
   /* verilator lint_on UNUSEDSIGNAL */
-  item_set_t                          header_items;
-  item_set_t                          tail_items;
-  item_set_t                          mb_items;
-  item_set_t                          plan;
+  item_set_t                        plan;
+  logic       [  MbAddrW-1:0]       skip_run;
+  logic       [  MbAddrW-1:0]       mb_count;
 
   // macroblock decode
-  logic                               mb_pcm;
-  logic                               mb_nxn;
-  logic                               mb_t8_first;
-  logic                               mb_chroma_mode;
-  logic                               mb_sub_types;
-  logic                               mb_cbp;
-  logic                               mb_t8_second;
-  logic                               mb_qp_delta;
-  logic       [            1:0]       ref_one_bit;
-  logic       [            1:0][ 3:0] ref_mask;
-  logic       [            1:0][15:0] mvd_mask;
-  logic       [     FieldW-1:0]       intra_modes;
-  logic       [  FieldLenW-1:0]       intra_len;
-  logic       [            5:0]       cbp_code;
-  logic                               mb_short;
+  logic                             mb_pcm;
+  logic                             mb_nxn;
+  logic                             mb_t8_first;
+  logic                             mb_chroma_mode;
+  logic                             mb_sub_types;
+  logic                             mb_cbp;
+  logic                             mb_t8_second;
+  logic                             mb_qp_delta;
+  logic       [          1:0]       ref_one_bit;
+  logic       [          1:0][ 3:0] ref_mask;
+  logic       [          1:0][15:0] mvd_mask;
+  logic       [   FieldW-1:0]       intra_modes;
+  logic       [FieldLenW-1:0]       intra_len;
+  logic       [          5:0]       cbp_code;
 
-  assign tok_ctx = (head.kind == HTOK_SLICE_START) ? head.ctx : slice_ctx_q;
-  assign dctx = slice_ctx_i[tok_ctx];
+  assign dctx  = slice_ctx_i[tok_ctx];
   assign ddesc = slot_desc_i[head.slot];
-
-  // slice header around the tail entries
-  always_comb begin
-    header_items = '0;
-    header_items[IT_SL_START] = 1'b1;
-    header_items[IT_FIRST_MB] = 1'b1;
-    header_items[IT_SLICE_TYPE] = 1'b1;
-    header_items[IT_PPS_ID] = 1'b1;
-    header_items[IT_FRAME_NUM] = 1'b1;
-    header_items[IT_IDR_PIC_ID] = dctx.idr;
-    header_items[IT_POC_LSB] = dctx.d0.pic_order_cnt_type == 2'd0;
-    header_items[IT_DPOC_BOTTOM] = dctx.d0.pic_order_cnt_type == 2'd0 &&
-        dctx.d0.bottom_field_pic_order_in_frame_present_flag;
-    header_items[IT_DPOC_0] = dctx.d0.pic_order_cnt_type == 2'd1 &&
-        !dctx.d0.delta_pic_order_always_zero_flag;
-    header_items[IT_DPOC_1] = dctx.d0.pic_order_cnt_type == 2'd1 &&
-        !dctx.d0.delta_pic_order_always_zero_flag &&
-        dctx.d0.bottom_field_pic_order_in_frame_present_flag;
-    header_items[IT_DIRECT_SPATIAL] = dctx.kind == SLICE_B;
-    header_items[IT_OVERRIDE] = dctx.kind != SLICE_I;
-    header_items[IT_NUM_REF_L0] = dctx.kind != SLICE_I && dctx.d0.num_ref_idx_active_override_flag;
-    header_items[IT_NUM_REF_L1] = dctx.kind == SLICE_B && dctx.d0.num_ref_idx_active_override_flag;
-
-    tail_items = '0;
-    tail_items[IT_CABAC_INIT] = dctx.cabac && dctx.kind != SLICE_I;
-    tail_items[IT_SLICE_QP] = 1'b1;
-    tail_items[IT_DEBLOCK_IDC] = dctx.d0.deblocking_filter_control_present_flag;
-    tail_items[IT_ALPHA] = dctx.d0.deblocking_filter_control_present_flag &&
-        dctx.d0.disable_deblocking_filter_idc != 2'd1;
-    tail_items[IT_BETA] = tail_items[IT_ALPHA];
-    tail_items[IT_CABAC_ALIGN] = dctx.cabac;
-    tail_items[IT_HDR_MARK] = 1'b1;
-    tail_items[IT_HDR_SPLICE] = dctx.cabac;
-  end
 
   akb_hdr_writer_mb u_mb (
       .clk_i        (clk_i),
@@ -337,103 +164,29 @@ module akb_hdr_writer
       .cbp_code_o   (cbp_code)
   );
 
-  always_comb begin
-    mb_items = '0;
-    mb_items[IT_SKIP_RUN] = dctx.kind != SLICE_I;
-    mb_items[IT_MB_TYPE] = 1'b1;
-    mb_items[IT_PCM_ALIGN] = mb_pcm;
-    mb_items[IT_PCM_SAMPLES] = mb_pcm;
-    mb_items[IT_T8_FIRST] = mb_t8_first;
-    mb_items[IT_INTRA_MODES] = mb_nxn;
-    mb_items[IT_CHROMA_MODE] = mb_chroma_mode;
-    mb_items[IT_SUB_TYPES] = mb_sub_types;
-    mb_items[IT_REF_L0] = ref_mask[0] != '0;
-    mb_items[IT_REF_L1] = ref_mask[1] != '0;
-    mb_items[IT_MVD_L0] = mvd_mask[0] != '0;
-    mb_items[IT_MVD_L1] = mvd_mask[1] != '0;
-    mb_items[IT_CBP] = mb_cbp;
-    mb_items[IT_T8_SECOND] = mb_t8_second;
-    mb_items[IT_QP_DELTA] = mb_qp_delta;
-    mb_items[IT_SPLICE] = !mb_pcm;
-    mb_items[IT_MARK] = 1'b1;
-  end
-
-  // B_Direct_16x16 without residual in a CAVLC slice: mb_skip_run, mb_type
-  // and coded_block_pattern are written as one field, then the splice and the
-  // mark travel on the same command
-  assign mb_short = head_released && !dctx.cabac;
-
-  always_comb begin
-    plan = '0;
-    unique case (head.kind)
-      HTOK_PS_START: plan[IT_PS_START] = 1'b1;
-      HTOK_ENTRY: begin
-        plan[IT_ENTRY] = 1'b1;
-        if (in_slice_q && tail_left_q == EntryCountW'(1)) plan = plan | tail_items;
-      end
-      HTOK_SLICE_START: begin
-        plan = header_items;
-        if (dctx.d0.tail_entry_count == '0) plan = plan | tail_items;
-      end
-      HTOK_MB: begin
-        if (dctx.cabac) begin
-          // The arithmetic coder writes the macroblock, only I_PCM samples are
-          // ours. The mark waits in the command queue for the coder's end of
-          // the macroblock, which it brings the skipped flag.
-          plan[IT_PCM_ALIGN]   = !head_released;
-          plan[IT_PCM_SAMPLES] = !head_released;
-          plan[IT_PCM_SPLICE]  = !head_released;
-          plan[IT_MARK]        = 1'b1;
-        end else if (mb_short) begin
-          plan[IT_SHORT_MB] = 1'b1;
-        end else begin
-          plan = mb_items;
-        end
-      end
-      HTOK_SKIP: begin
-        plan[IT_SKIP_RUN] = head.last && !dctx.cabac;
-        plan[IT_MARK] = 1'b1;
-      end
-      HTOK_END:      plan[IT_END] = 1'b1;
-      default:       plan = '0;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_slice_q  <= 1'b0;
-      slice_ctx_q <= 1'b0;
-      tail_left_q <= '0;
-      skip_run_q  <= '0;
-      mb_count_q  <= '0;
-    end else if (load) begin
-      unique case (head.kind)
-        HTOK_SLICE_START: begin
-          in_slice_q  <= 1'b1;
-          slice_ctx_q <= head.ctx;
-          tail_left_q <= dctx.d0.tail_entry_count;
-          skip_run_q  <= '0;
-          mb_count_q  <= '0;
-        end
-        HTOK_ENTRY: begin
-          if (in_slice_q && tail_left_q != '0) tail_left_q <= tail_left_q - EntryCountW'(1);
-        end
-        HTOK_MB: begin
-          skip_run_q <= '0;
-          mb_count_q <= mb_count_q + MbAddrW'(1);
-        end
-        HTOK_SKIP: begin
-          if (!dctx.cabac) skip_run_q <= head.last ? '0 : skip_run_q + MbAddrW'(1);
-          mb_count_q <= mb_count_q + MbAddrW'(1);
-        end
-        HTOK_END: begin
-          in_slice_q <= 1'b0;
-          skip_run_q <= '0;
-        end
-        default: ;
-      endcase
-    end
-  end
+  akb_hdr_writer_plan u_plan (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_valid_i    (head_valid),
+      .head_i          (head),
+      .head_released_i (head_released),
+      .load_i          (load),
+      .ctx_i           (dctx),
+      .mb_pcm_i        (mb_pcm),
+      .mb_nxn_i        (mb_nxn),
+      .mb_t8_first_i   (mb_t8_first),
+      .mb_chroma_mode_i(mb_chroma_mode),
+      .mb_sub_types_i  (mb_sub_types),
+      .mb_cbp_i        (mb_cbp),
+      .mb_t8_second_i  (mb_t8_second),
+      .mb_qp_delta_i   (mb_qp_delta),
+      .ref_mask_i      (ref_mask),
+      .mvd_mask_i      (mvd_mask),
+      .plan_o          (plan),
+      .tok_ctx_o       (tok_ctx),
+      .skip_run_o      (skip_run),
+      .mb_count_o      (mb_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -449,10 +202,7 @@ module akb_hdr_writer
   logic                                x_abort_q;
   logic                                x_ps_q;
   logic          [  MbAddrW-1:0]       x_mb_addr_q;
-  // reserved entry bits are checked by the ingress
-  /* verilator lint_off UNUSEDSIGNAL */
   entry_t                              x_entry_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [  MbAddrW-1:0]       x_count_q;
   logic          [          1:0]       x_ref_one_bit_q;
   logic          [          1:0][ 3:0] x_ref_mask_q;
@@ -520,103 +270,30 @@ module akb_hdr_writer
   assign head_ready = !x_valid_q || finish;
   assign load = head_valid && head_ready;
 
-  // field of the current item
-  always_comb begin
-    field = field_u('0, '0);
-    unique case (x_item_q)
-      IT_PS_START: field = field_cmd(CMD_NAL_START, FieldW'(x_entry_q[15:0]));
-      IT_SL_START: begin
-        field = field_cmd(CMD_NAL_START, '0);
-        field.cmd.data[7:0] = {1'b0, xctx.d0.nal_ref_idc, xctx.d0.nal_unit_type};
-        field.cmd.data[15:8] = xctx.d0.stream_tag;
-        field.cmd.data[CmdStartSliceBit] = 1'b1;
-        field.cmd.data[CmdStartCabacBit] = xctx.cabac;
-        field.cmd.data[CmdStartCtxBit] = x_ctx_q;
-      end
-      IT_FIRST_MB: field = field_ue(32'(xctx.d0.first_mb_in_slice));
-      IT_SLICE_TYPE: field = field_ue(32'(xctx.d0.slice_type));
-      IT_PPS_ID: field = field_ue(32'(xctx.d0.pic_parameter_set_id));
-      IT_FRAME_NUM: begin
-        field = field_u(FieldW'(xctx.d0.frame_num),
-                        FieldLenW'(xctx.d0.log2_max_frame_num_minus4) + FieldLenW'(4));
-      end
-      IT_IDR_PIC_ID: field = field_ue(32'(xctx.d0.idr_pic_id));
-      IT_POC_LSB: begin
-        field = field_u(
-          FieldW'(xctx.d0.pic_order_cnt_lsb),
-          FieldLenW'(xctx.d0.log2_max_pic_order_cnt_lsb_minus4) + FieldLenW'(4)
-        );
-      end
-      IT_DPOC_BOTTOM: field = field_se(xctx.d1.delta_pic_order_cnt_bottom);
-      IT_DPOC_0: field = field_se(xctx.d1.delta_pic_order_cnt_0);
-      IT_DPOC_1: field = field_se(xctx.d1.delta_pic_order_cnt_1);
-      IT_DIRECT_SPATIAL: field = field_u(FieldW'(xctx.d0.direct_spatial_mv_pred_flag), 7'd1);
-      IT_OVERRIDE: field = field_u(FieldW'(xctx.d0.num_ref_idx_active_override_flag), 7'd1);
-      IT_NUM_REF_L0: field = field_ue(32'(xctx.d0.num_ref_idx_l0_active_minus1));
-      IT_NUM_REF_L1: field = field_ue(32'(xctx.d0.num_ref_idx_l1_active_minus1));
-      IT_ENTRY: begin
-        field = field_u(FieldW'(x_entry_q.value), FieldLenW'(x_entry_q.width));
-        field.coding = x_entry_q.coding;
-      end
-      IT_CABAC_INIT: field = field_ue(32'(xctx.d0.cabac_init_idc));
-      IT_SLICE_QP: field = field_se(32'(xctx.d0.slice_qp_delta));
-      IT_DEBLOCK_IDC: field = field_ue(32'(xctx.d0.disable_deblocking_filter_idc));
-      IT_ALPHA: field = field_se(32'(xctx.d0.slice_alpha_c0_offset_div2));
-      IT_BETA: field = field_se(32'(xctx.d0.slice_beta_offset_div2));
-      IT_SKIP_RUN: field = field_ue(32'(x_count_q));
-      IT_SHORT_MB: begin
-        // mb_type 0 and coded_block_pattern codeNum 0 are one bit each
-        field = field_ue(32'(x_count_q));
-        field.suffix = 2'b11;
-        field.suffix_len = 2'd2;
-        field.cmd.splice = 1'b1;
-        field.cmd.mark = 1'b1;
-        field.cmd.mark_last = x_last_q;
-        field.cmd.mark_addr = x_mb_addr_q;
-      end
-      IT_MB_TYPE: field = field_ue(32'(xdesc.mb_type));
-      IT_PCM_ALIGN: field = field_cmd(CMD_ALIGN_ZERO, '0);
-      IT_PCM_SAMPLES: field = field_u(pcm_data, pcm_len);
-      IT_T8_FIRST, IT_T8_SECOND: field = field_u(FieldW'(xdesc.transform_8x8), 7'd1);
-      IT_INTRA_MODES: field = field_u(x_intra_q, x_intra_len_q);
-      IT_CHROMA_MODE: field = field_ue(32'(xdesc.intra_chroma_pred_mode));
-      IT_SUB_TYPES: field = field_ue(32'(xdesc.sub_mb_type[x_sub_q]));
-      IT_REF_L0, IT_REF_L1: begin
-        // te(v) with cMax 1 is the inverted bit
-        if (x_ref_one_bit_q[list]) begin
-          field = field_u(FieldW'(!xdesc.ref_idx[list][ref_index][0]), 7'd1);
-        end else begin
-          field = field_ue(32'(xdesc.ref_idx[list][ref_index]));
-        end
-      end
-      IT_MVD_L0, IT_MVD_L1: field = field_se(32'(signed'(mvd_value)));
-      IT_CBP: field = field_ue(32'(x_cbp_code_q));
-      IT_QP_DELTA: field = field_se(32'(xdesc.mb_qp_delta));
-      IT_SPLICE, IT_HDR_SPLICE, IT_PCM_SPLICE: field = field_cmd(CMD_SPLICE, '0);
-      IT_CABAC_ALIGN: field = field_cmd(CMD_ALIGN_ONE, '0);
-      IT_HDR_MARK: begin
-        field = field_cmd(CMD_MB_MARK, '0);
-        field.cmd.data[CmdMarkHeaderBit] = 1'b1;
-      end
-      IT_MARK: begin
-        field = field_cmd(CMD_MB_MARK, FieldW'(x_mb_addr_q));
-        field.cmd.data[CmdMarkSkipBit] = x_kind_q == HTOK_SKIP;
-        field.cmd.data[CmdMarkLastBit] = x_last_q;
-      end
-      IT_END: begin
-        field = field_cmd(x_abort_q ? CMD_NAL_ABORT : CMD_NAL_END, '0);
-        if (!x_ps_q) begin
-          field.cmd.data[MbAddrW-1:0] = x_count_q;
-          field.cmd.data[CmdEndRawBitsLo+:RawMbBitsW] = raw_mb_bits(
-            xctx.d0.chroma_format_idc,
-            xctx.d0.bit_depth_luma_minus8,
-            xctx.d0.bit_depth_chroma_minus8
-          );
-        end
-      end
-      default: ;
-    endcase
-  end
+  akb_hdr_writer_field u_field (
+      .item_i       (x_item_q),
+      .kind_i       (x_kind_q),
+      .ctx_idx_i    (x_ctx_q),
+      .last_i       (x_last_q),
+      .abort_i      (x_abort_q),
+      .ps_i         (x_ps_q),
+      .mb_addr_i    (x_mb_addr_q),
+      .count_i      (x_count_q),
+      .entry_i      (x_entry_q),
+      .ctx_i        (xctx),
+      .desc_i       (xdesc),
+      .list_i       (list),
+      .ref_index_i  (ref_index),
+      .ref_one_bit_i(x_ref_one_bit_q),
+      .mvd_value_i  (mvd_value),
+      .sub_i        (x_sub_q),
+      .intra_i      (x_intra_q),
+      .intra_len_i  (x_intra_len_q),
+      .cbp_code_i   (x_cbp_code_q),
+      .pcm_data_i   (pcm_data),
+      .pcm_len_i    (pcm_len),
+      .field_o      (field)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -674,9 +351,9 @@ module akb_hdr_writer
       x_mb_addr_q <= head.mb_addr;
       x_entry_q   <= entry_t'(head.entry);
       unique case (head.kind)
-        HTOK_SKIP: x_count_q <= skip_run_q + MbAddrW'(1);
-        HTOK_END:  x_count_q <= mb_count_q;
-        default:   x_count_q <= skip_run_q;
+        HTOK_SKIP: x_count_q <= skip_run + MbAddrW'(1);
+        HTOK_END:  x_count_q <= mb_count;
+        default:   x_count_q <= skip_run;
       endcase
       x_ref_one_bit_q <= ref_one_bit;
       x_intra_q <= intra_modes;
@@ -762,7 +439,7 @@ module akb_hdr_writer
       .busy_o      (pack_busy)
   );
 
-  assign idle_o = intake_empty && !x_valid_q && !pcm_busy && !eg_busy && !pack_busy && skip_run_q == '0;
+  assign idle_o = intake_empty && !x_valid_q && !pcm_busy && !eg_busy && !pack_busy && skip_run == '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -774,20 +451,6 @@ module akb_hdr_writer
   `AKB_ASSERT_HANDSHAKE(cmd_hold, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `AKB_ASSERT_KNOWN(tok_valid_known, tok_valid_i, clk_i, rst_ni)
   `AKB_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o, clk_i, rst_ni)
-  `AKB_ASSERT(tok_kind_legal, head_valid |-> head.kind <= HTOK_END, clk_i, rst_ni)
-  `AKB_ASSERT(slice_start_outside_slice,
-              head_valid && head.kind == HTOK_SLICE_START |-> !in_slice_q, clk_i, rst_ni)
-  `AKB_ASSERT(ps_start_outside_slice, head_valid && head.kind == HTOK_PS_START |-> !in_slice_q,
-              clk_i, rst_ni)
-  `AKB_ASSERT(
-      mb_after_tail,
-      head_valid && head.kind inside {HTOK_MB, HTOK_SKIP} |-> in_slice_q && tail_left_q == '0 && head.ctx == slice_ctx_q,
-      clk_i, rst_ni)
-  `AKB_ASSERT(entry_within_tail,
-              head_valid && head.kind == HTOK_ENTRY && in_slice_q |-> tail_left_q != '0, clk_i,
-              rst_ni)
-  `AKB_ASSERT(slice_end_in_slice, head_valid && head.kind == HTOK_END && !head.ps |-> in_slice_q,
-              clk_i, rst_ni)
   `AKB_ASSERT(
       mb_slot_matches,
       tok_valid_i && tok_i.kind == HTOK_MB |-> intake_desc.ctx == tok_i.ctx && intake_desc.mb_addr == tok_i.mb_addr,
@@ -797,7 +460,6 @@ module akb_hdr_writer
   `AKB_ASSERT(pcm_read_only_in_pcm, rd_en_o |-> x_valid_q && x_kind_q == HTOK_MB, clk_i, rst_ni)
   `AKB_ASSERT(one_slot_release, !(short_release && late_release_q), clk_i, rst_ni)
   `AKB_ASSERT(splice_pcm_apart, !(step && x_item_q == IT_SPLICE && pcm_release), clk_i, rst_ni)
-  `AKB_COVER(short_macroblock, load && mb_short, clk_i, rst_ni)
   `AKB_COVER(pcm_macroblock, step && x_item_q == IT_PCM_SAMPLES && pcm_last, clk_i, rst_ni)
   `AKB_COVER(skip_run_written, step && x_item_q == IT_SKIP_RUN && x_kind_q == HTOK_SKIP, clk_i,
              rst_ni)
