@@ -36,7 +36,8 @@ Units
      - Top level, reset synchronizer, unit wiring
    * - ``akb_ingress``
      - Record parsing and checking, slice contexts, macroblock address,
-       block statistics, token streams
+       block statistics, token streams, in three stages
+       (``akb_ingress_classify``, ``akb_ingress_check``, ``akb_ingress_emit``)
    * - ``akb_mb_store``
      - Two slots: descriptor flops and a 64 x 256 RAM each
    * - ``akb_neighbor``

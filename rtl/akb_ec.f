@@ -19,6 +19,8 @@ akb_ingress_beat_stats.sv
 akb_ingress_slice.sv
 akb_ingress_edges.sv
 akb_ingress_emit.sv
+akb_ingress_classify.sv
+akb_ingress_check.sv
 akb_ingress.sv
 akb_mb_store.sv
 akb_hdr_writer_eg.sv

@@ -65,4 +65,32 @@ package akb_ingress_pkg;
     logic       transform_8x8;
   } body_pos_t;
 
+  // beat handed from stage 0 to stage 1, with its class, checks and position
+  typedef struct packed {
+    logic [InBeatW-1:0]   data;
+    logic                 last;
+    beat_e                cls;
+    logic                 framing;
+    logic                 addr_err;
+    logic [2:0]           nent;
+    logic                 ent_last;
+    logic                 mb_last;
+    logic                 in_slice;
+    logic                 ps_bad;
+    logic                 entry_bad;
+    logic [2:0]           good;
+    slice_kind_e          kind;
+    logic                 idr;
+    logic                 cabac;
+    logic signed [7:0]    slice_qp;
+    logic [MbAddrW-1:0]   pic_size;
+    err_code_e            desc_err;
+    mb_dec_t              dec;
+    body_pos_t            pos;
+    logic [BeatAddrW-1:0] beat_idx;
+    logic                 slot;
+    logic                 ctx;
+    logic [TagW-1:0]      tag;
+  } stage0_beat_t;
+
 endpackage
