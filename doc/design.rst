@@ -67,6 +67,9 @@ Units
      - APB4 registers, error capture, counters, interrupt
    * - ``akb_fifo``, ``akb_ram_sp``, ``akb_rst_sync``
      - Primitives: FIFO with assertions, RAM wrapper, reset synchronizer
+   * - ``akb_release_join``
+     - Busy flags of entries that the header and residual paths both release,
+       used by the store slots and the slice contexts
 
 Shared definitions
 ------------------
