@@ -894,8 +894,12 @@ two rising edges of ``clk_i`` after ``rst_ni`` rises, through a reset
 synchronizer, so that every flop leaves reset on the same edge. While the
 internal reset is asserted ``s_axis_tready_o``, ``m_axis_tvalid_o``,
 ``stat_axis_tvalid_o``, ``pready_o`` and ``irq_o`` are low, so no port accepts
-or offers a transfer. Reset clears everything, slices in flight included, and
-the registers return to their reset values. A packet cut short by reset has
+or offers a transfer. ``m_axis_tlast_o`` is low with them. Every control
+output is known from the first cycle of reset when the inputs are, even where
+the flops start unknown (``pslverr_o`` follows the APB inputs and counts only
+with ``pready_o``). The data, ``tkeep`` and ``tuser`` outputs of a stream port
+carry no meaning while its ``tvalid`` is low. Reset clears everything,
+slices in flight included, and the registers return to their reset values. A packet cut short by reset has
 no ``tlast``; the start-of-packet flag on the next packet lets a sink that was
 not reset discard it. After reset the first beat on ``s_axis`` must open a
 record. All ports may be used from the first cycle in which the internal reset

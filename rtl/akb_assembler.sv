@@ -317,7 +317,7 @@ module akb_assembler
   assign beat_fire = beat_valid && beat_ready;
   assign m_axis_tdata_o = beat_out.data;
   assign m_axis_tkeep_o = beat_out.keep;
-  assign m_axis_tlast_o = beat_out.last;
+  assign m_axis_tlast_o = beat_valid && beat_out.last;
   assign m_axis_tuser_o = beat_out.user;
 
   assign packet_bytes_sum = packet_bytes_q + PacketBytesW'($countones(beat_out.keep));
