@@ -194,6 +194,8 @@ static int parse_case(akb_case *c, const char *path)
       c->max_refs = atoi(val);
     else if (!strcmp(key, "entropy"))
       c->entropy = atoi(val);
+    else if (!strcmp(key, "outstanding_run"))
+      c->outstanding_run = atoi(val);
     else if (!strcmp(key, "weighted"))
       c->weighted = atoi(val);
     else if (!strcmp(key, "special"))
@@ -313,6 +315,7 @@ static void setup_stream(akb_gen *g, akb_stream *st, int index, const int *tags)
   st->level_limit = (st->profile == 66 || st->profile == 77 || st->profile == 88) ? 2063 : 32767;
   if (st->reconstructable)
     st->level_limit = 3;
+  st->steer = st->cabac && c->outstanding_run > 0 && !st->reconstructable;
   st->level_idc = 51;
 
   st->log2_max_frame_num = akb_chance(g, 0.7) ? akb_rand_range(g, 4, 6) : akb_rand_range(g, 7, 16);
@@ -768,6 +771,8 @@ static void gen_picture(akb_gen *g, akb_stream *st, int index, int pic_index)
         refs[ref_count++] = st->dpb[list[0][i]].frame;
     s.mbs = (akb_mb *)calloc((size_t)s.mb_count, sizeof(akb_mb));
     akb_gen_slice_mbs(g, &s, state, frame, refs, ref_count);
+    if (st->steer && s.kind != SLICE_B)
+      akb_steer_slice(g, &s);
 
     /* error injection before this slice */
     int *mb_index = (int *)calloc((size_t)s.mb_count + 1, sizeof(int));

@@ -28,6 +28,15 @@ static akb_record *pack_copy(akb_gen *g, const akb_slice *s, int *mb_index)
   return r;
 }
 
+/* A slice with its own macroblocks, for the caller to spoil and free */
+static akb_slice copy_slice(const akb_slice *s)
+{
+  akb_slice copy = *s;
+  copy.mbs = (akb_mb *)malloc(sizeof(akb_mb) * (size_t)s->mb_count);
+  memcpy(copy.mbs, s->mbs, sizeof(akb_mb) * (size_t)s->mb_count);
+  return copy;
+}
+
 static void truncate_at(akb_record *r, int beat)
 {
   r->count = beat + 1;
@@ -458,77 +467,50 @@ static void error_mb_type(akb_gen *g, const akb_slice *s, const akb_record *lega
   akb_bits_set(h, 5, 6, (uint64_t)akb_rand_range(g, s->kind == SLICE_P ? 31 : 49, 63));
 }
 
+static int (*const field_wants[5])(const akb_slice *, const akb_mb *) = {want_cbp_header, want_ref, want_qp,
+                                                                         want_coded, want_no_8x8};
+
 static void error_mb_field(akb_gen *g, const akb_slice *s, const akb_record *legal, const int *mb_index)
 {
   const akb_stream *st = s->stream;
   int offset = 6 * (st->bit_depth - 8);
   for (int attempt = 0; attempt < 20; attempt++) {
     int variant = akb_rand_range(g, 0, 4);
-    int k;
+    int k = pick_mb(g, s, field_wants[variant]);
+    if (k < 0)
+      continue;
+    g->error_mb = k;
+    akb_record *r = copy_record(g, legal, stream_index(g, s));
+    akb_beat *h = &r->beats[mb_index[k]];
     switch (variant) {
     case 0:
-      k = pick_mb(g, s, want_cbp_header);
-      if (k < 0)
-        break;
-      g->error_mb = k;
-      {
-        akb_record *r = copy_record(g, legal, stream_index(g, s));
-        akb_bits_set(&r->beats[mb_index[k]], 16, 2, st->chroma_format ? 3 : (uint64_t)akb_rand_range(g, 1, 3));
-      }
-      return;
-    case 1:
-      k = pick_mb(g, s, want_ref);
-      if (k < 0)
-        break;
-      g->error_mb = k;
-      {
-        akb_record *r = copy_record(g, legal, stream_index(g, s));
-        const akb_mb *mb = &s->mbs[k];
-        int list = akb_mb_uses_list(s, mb, 0) && s->num_ref[0] > 1 ? 0 : 1;
-        int part = 0;
-        if (s->kind == SLICE_B && akb_part_count(s, mb) == 2 && !((akb_b_part_pred(mb->mb_type, 0) >> list) & 1))
-          part = 1;
-        akb_bits_set(&r->beats[mb_index[k]], (list ? 127 : 107) + 5 * part, 5,
-                     (uint64_t)akb_rand_range(g, s->num_ref[list], 31));
-      }
-      return;
-    case 2:
-      k = pick_mb(g, s, want_qp);
-      if (k < 0)
-        break;
-      g->error_mb = k;
-      {
-        akb_record *r = copy_record(g, legal, stream_index(g, s));
-        int bad = akb_chance(g, 0.5) ? -(27 + offset / 2) : 26 + offset / 2;
-        akb_bits_set(&r->beats[mb_index[k]], 18, 7, (uint64_t)bad & 0x7f);
-      }
-      return;
-    case 3:
-      k = pick_mb(g, s, want_coded);
-      if (k < 0)
-        break;
-      g->error_mb = k;
-      {
-        akb_record *r = copy_record(g, legal, stream_index(g, s));
-        akb_bits_set(&r->beats[mb_index[k]], akb_rand_range(g, 147, 255), 1, 1);
-      }
-      return;
-    default:
-      k = pick_mb(g, s, want_no_8x8);
-      if (k < 0)
-        break;
-      g->error_mb = k;
-      {
-        akb_record *r = copy_record(g, legal, stream_index(g, s));
-        akb_bits_set(&r->beats[mb_index[k]], 11, 1, 1);
-      }
-      return;
+      akb_bits_set(h, 16, 2, st->chroma_format ? 3 : (uint64_t)akb_rand_range(g, 1, 3));
+      break;
+    case 1: {
+      const akb_mb *mb = &s->mbs[k];
+      int list = akb_mb_uses_list(s, mb, 0) && s->num_ref[0] > 1 ? 0 : 1;
+      int part = 0;
+      if (s->kind == SLICE_B && akb_part_count(s, mb) == 2 && !((akb_b_part_pred(mb->mb_type, 0) >> list) & 1))
+        part = 1;
+      akb_bits_set(h, (list ? 127 : 107) + 5 * part, 5, (uint64_t)akb_rand_range(g, s->num_ref[list], 31));
+      break;
     }
+    case 2: {
+      int bad = akb_chance(g, 0.5) ? -(27 + offset / 2) : 26 + offset / 2;
+      akb_bits_set(h, 18, 7, (uint64_t)bad & 0x7f);
+      break;
+    }
+    case 3:
+      akb_bits_set(h, akb_rand_range(g, 147, 255), 1, 1);
+      break;
+    default:
+      akb_bits_set(h, 11, 1, 1);
+      break;
+    }
+    return;
   }
   /* no macroblock fits: an Intra 16x16 one with the 8x8 flag */
-  akb_slice copy = *s;
-  copy.mbs = (akb_mb *)malloc(sizeof(akb_mb) * (size_t)s->mb_count);
-  memcpy(copy.mbs, s->mbs, sizeof(akb_mb) * (size_t)s->mb_count);
+  akb_slice copy = copy_slice(s);
   int k = akb_rand_range(g, 0, s->mb_count - 1);
   g->error_mb = k;
   make_i16(g, s, &copy.mbs[k]);
@@ -542,9 +524,7 @@ static void error_mb_field(akb_gen *g, const akb_slice *s, const akb_record *leg
 static void error_level(akb_gen *g, const akb_slice *s)
 {
   const akb_stream *st = s->stream;
-  akb_slice copy = *s;
-  copy.mbs = (akb_mb *)malloc(sizeof(akb_mb) * (size_t)s->mb_count);
-  memcpy(copy.mbs, s->mbs, sizeof(akb_mb) * (size_t)s->mb_count);
+  akb_slice copy = copy_slice(s);
   int k = pick_mb(g, s, want_level_beat);
   if (k < 0) {
     k = akb_rand_range(g, 0, s->mb_count - 1);
@@ -586,9 +566,7 @@ static void error_level(akb_gen *g, const akb_slice *s)
 static void error_pcm(akb_gen *g, const akb_slice *s)
 {
   const akb_stream *st = s->stream;
-  akb_slice copy = *s;
-  copy.mbs = (akb_mb *)malloc(sizeof(akb_mb) * (size_t)s->mb_count);
-  memcpy(copy.mbs, s->mbs, sizeof(akb_mb) * (size_t)s->mb_count);
+  akb_slice copy = copy_slice(s);
   int k = akb_rand_range(g, 0, s->mb_count - 1);
   akb_mb *mb = &copy.mbs[k];
   g->error_mb = k;
@@ -616,9 +594,7 @@ static int want_8x8_coded(const akb_slice *s, const akb_mb *mb)
 static void error_empty_8x8(akb_gen *g, const akb_slice *s)
 {
   int native = s->stream->cabac && s->stream->transform_8x8;
-  akb_slice copy = *s;
-  copy.mbs = (akb_mb *)malloc(sizeof(akb_mb) * (size_t)s->mb_count);
-  memcpy(copy.mbs, s->mbs, sizeof(akb_mb) * (size_t)s->mb_count);
+  akb_slice copy = copy_slice(s);
   int k = native ? pick_mb(g, s, want_8x8_coded) : 0;
   if (k < 0 || !native) {
     k = native ? akb_rand_range(g, 0, s->mb_count - 1) : 0;
@@ -664,9 +640,7 @@ static int level_above(const akb_mb *mb, int limit)
 static void error_level_prefix(akb_gen *g, const akb_slice *s)
 {
   const akb_stream *st = s->stream;
-  akb_slice copy = *s;
-  copy.mbs = (akb_mb *)malloc(sizeof(akb_mb) * (size_t)s->mb_count);
-  memcpy(copy.mbs, s->mbs, sizeof(akb_mb) * (size_t)s->mb_count);
+  akb_slice copy = copy_slice(s);
   int k = akb_rand_range(g, 0, s->mb_count - 1);
   make_i16(g, s, &copy.mbs[k]);
   g->error_mb = k;

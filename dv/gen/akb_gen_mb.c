@@ -264,7 +264,7 @@ static int choose_nxn_mode(mb_ctx *c, int x, int y, int *flag, int *rem)
   int ad = sample_avail(c, x - 1, y - 1);
   int legal[9] = {at, al, 1, at, at && al && ad, at && al && ad, at && al && ad, at, al};
   int mode;
-  if (legal[pred] && akb_chance(c->g, 0.4)) {
+  if (legal[pred] && (c->st->steer || akb_chance(c->g, 0.4))) {
     mode = pred;
   } else {
     do {
@@ -306,7 +306,7 @@ static int choose_qp_delta(mb_ctx *c, int qp_pred)
   int offset = 6 * (st->bit_depth - 8);
   int lo = -(26 + offset / 2);
   int hi = 25 + offset / 2;
-  if (akb_chance(c->g, 0.6))
+  if (st->steer || akb_chance(c->g, 0.6))
     return 0;
   int range = akb_chance(c->g, 0.8) ? 4 : hi;
   int d = akb_rand_range(c->g, -range, range);
@@ -329,10 +329,36 @@ static int levels_nonzero(const int16_t *levels, int n)
   return 0;
 }
 
+/* Every level at 15, the smallest whose prefix runs to its 14 bins; the
+   steering then picks the suffix and the sign of each */
+static void steer_levels(const akb_stream *st, akb_mb *mb)
+{
+  int chroma_blocks = st->chroma_format == 2 ? 8 : 4;
+  int first = mb->cls == AKB_MB_I16 ? 1 : 0;
+  for (int n = 0; n < 16; n++)
+    mb->dc[n] = mb->cls == AKB_MB_I16 ? 15 : 0;
+  for (int q = 0; q < 4; q++)
+    for (int n = 0; n < 64; n++) {
+      int coded = (mb->cbp_luma >> q) & 1;
+      mb->l8[q][n] = (int16_t)(coded && mb->t8x8 ? 15 : 0);
+      mb->ac[4 * q + n / 16][n % 16] = (int16_t)(coded && !mb->t8x8 && n % 16 >= first ? 15 : 0);
+    }
+  for (int comp = 0; comp < 2; comp++)
+    for (int b = 0; b < 8; b++) {
+      mb->cdc[comp][b] = (int16_t)(mb->cbp_chroma && b < chroma_blocks ? 15 : 0);
+      for (int n = 0; n < 16; n++)
+        mb->cac[comp][b][n] = (int16_t)(mb->cbp_chroma == 2 && b < chroma_blocks && n ? 15 : 0);
+    }
+}
+
 static void gen_residual(mb_ctx *c, akb_mb *mb)
 {
   const akb_stream *st = c->st;
   int chroma_blocks = st->chroma_format == 2 ? 8 : 4;
+  if (st->steer) {
+    steer_levels(st, mb);
+    return;
+  }
   if (mb->cls == AKB_MB_I16) {
     akb_gen_block_levels(c->g, st, mb->dc, 0, 16, 0);
     if (st->worst)
@@ -380,7 +406,7 @@ static void gen_intra(mb_ctx *c, akb_mb *mb, int type_offset)
   int r = akb_rand_range(g, 0, 99);
   double pcm = st->pcm_rate;
 
-  if (c->force_t8x8 >= 0)
+  if (c->force_t8x8 >= 0 || st->steer)
     pcm = 0;
   if (c->force_pcm || (!st->worst && akb_chance(g, pcm))) {
     mb->cls = AKB_MB_PCM;
@@ -408,9 +434,9 @@ static void gen_intra(mb_ctx *c, akb_mb *mb, int type_offset)
     return;
   }
 
-  if (st->worst || r < 55 || c->force_t8x8 >= 0) {
+  if (st->worst || st->steer || r < 55 || c->force_t8x8 >= 0) {
     mb->cls = AKB_MB_I4;
-    if (c->force_t8x8 >= 0 ? c->force_t8x8 : st->transform_8x8 && !st->worst && akb_chance(g, 0.5)) {
+    if (c->force_t8x8 >= 0 ? c->force_t8x8 : st->transform_8x8 && !st->worst && !st->steer && akb_chance(g, 0.5)) {
       mb->cls = AKB_MB_I8;
       mb->t8x8 = 1;
     }
@@ -436,9 +462,9 @@ static void gen_intra(mb_ctx *c, akb_mb *mb, int type_offset)
     }
     mb->cbp_luma = akb_rand_range(g, c->force_t8x8 >= 0 ? 1 : 0, 15);
     mb->cbp_chroma = st->chroma_format ? akb_rand_range(g, 0, 2) : 0;
-    if (st->worst) {
+    if (st->worst || st->steer) {
       mb->cbp_luma = 15;
-      mb->cbp_chroma = 2;
+      mb->cbp_chroma = st->chroma_format ? 2 : 0;
     }
   } else {
     mb->cls = AKB_MB_I16;
@@ -449,7 +475,7 @@ static void gen_intra(mb_ctx *c, akb_mb *mb, int type_offset)
     mb->mb_type = type_offset + 1 + mb->i16_mode + 4 * mb->cbp_chroma + (mb->cbp_luma ? 12 : 0);
   }
   if (st->chroma_format)
-    mb->chroma_mode = choose_large_mode(c, 1);
+    mb->chroma_mode = st->steer ? 0 : choose_large_mode(c, 1);
   if (st->chroma_dc_full && st->chroma_format && mb->cbp_chroma == 0)
     mb->cbp_chroma = 1;
   if (mb->cls == AKB_MB_I16)
@@ -476,12 +502,12 @@ static void gen_p_inter(mb_ctx *c, akb_mb *mb)
   int nref = c->s->num_ref[0];
   mb->cls = AKB_MB_P;
   c->state[c->addr].cls = AKB_MB_P;
-  mb->mb_type = akb_rand_range(g, 0, st->cabac ? 3 : 4);
+  mb->mb_type = st->steer ? 3 : akb_rand_range(g, 0, st->cabac ? 3 : 4);
   int parts = mb->mb_type == 0 ? 1 : (mb->mb_type <= 2 ? 2 : 4);
   for (int p = 0; p < parts; p++) {
     mb->ref_idx[0][p] = mb->mb_type == 4 ? 0 : akb_rand_range(g, 0, nref - 1);
     if (mb->mb_type >= 3)
-      mb->sub_type[p] = akb_rand_range(g, 0, 3);
+      mb->sub_type[p] = st->steer ? 3 : akb_rand_range(g, 0, 3);
   }
   for (int p = 0; p < parts; p++) {
     int ref = mb->ref_idx[0][p];
@@ -521,6 +547,10 @@ static void gen_p_inter(mb_ctx *c, akb_mb *mb)
       set_motion(c, mb, x, y, w, h, ref, mv);
     }
   }
+  /* the steering picks every mvd from this template */
+  if (st->steer)
+    for (int k = 0; k < 16; k++)
+      mb->mvd[0][k][0] = mb->mvd[0][k][1] = 9;
 }
 
 static void gen_b_inter(mb_ctx *c, akb_mb *mb)
@@ -717,8 +747,8 @@ void akb_gen_slice_mbs(akb_gen *g, akb_slice *s, akb_mb_state *state, akb_frame 
         gen_b_inter(&c, mb);
 
       if (mb->cls != AKB_MB_PCM && mb->cls != AKB_MB_I4 && mb->cls != AKB_MB_I8 && mb->cls != AKB_MB_I16) {
-        mb->cbp_luma = akb_rand_range(g, 0, 15);
-        mb->cbp_chroma = st->chroma_format ? akb_rand_range(g, 0, 2) : 0;
+        mb->cbp_luma = st->steer ? 0 : akb_rand_range(g, 0, 15);
+        mb->cbp_chroma = st->chroma_format && !st->steer ? akb_rand_range(g, 0, 2) : 0;
         if (st->direct_only)
           mb->cbp_luma = mb->cbp_chroma = 0;
         if (st->chroma_dc_full && st->chroma_format && !mb->cbp_chroma)

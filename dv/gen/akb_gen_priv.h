@@ -91,6 +91,7 @@ typedef struct {
   int max_refs;
   int weighted;
   int entropy;
+  int outstanding_run;
   char special[32];
   int errors[AKB_MAX_ERRORS];
   int error_count;
@@ -143,6 +144,7 @@ typedef struct {
   int worst;
   int chroma_dc_full;
   int light;
+  int steer;
   double skip_rate;
   double intra_rate;
   double pcm_rate;
@@ -208,6 +210,7 @@ struct akb_gen {
   int error_mb;
   int error_entry;
   int high_qp;
+  uint64_t longest_run;
 };
 
 /* random numbers */
@@ -238,6 +241,9 @@ extern const int akb_sub_part_count[4];
 void akb_gen_slice_mbs(akb_gen *g, akb_slice *s, akb_mb_state *state, akb_frame *cur,
                        akb_frame *const *refs, int ref_count);
 void akb_gen_block_levels(akb_gen *g, const akb_stream *st, int16_t *levels, int start, int end, int dense);
+
+/* bypass bins steered into long runs of outstanding bits */
+void akb_steer_slice(akb_gen *g, akb_slice *s);
 
 /* errors */
 int akb_error_code(const char *name);

@@ -1423,6 +1423,7 @@ void akb_model_reset(akb_model *m)
     m->first_tag = 0;
     m->first_mb = 0;
     m->slices = m->nals = m->mbs = m->aborts = m->bytes = m->in_beats = m->bins = 0;
+    m->cabac.longest_run = 0;
 }
 
 void akb_model_free(akb_model *m)
@@ -1436,6 +1437,24 @@ void akb_model_free(akb_model *m)
     akb_cabac_free(&m->cabac);
     akb_bits_free(&m->rbsp);
     free(m);
+}
+
+/* Bin trace */
+
+void akb_model_trace(akb_model *m, int on)
+{
+    m->cabac.tracing = on != 0;
+    m->cabac.trace_count = 0;
+}
+
+int akb_model_trace_count(akb_model *m)
+{
+    return (int)m->cabac.trace_count;
+}
+
+const akb_model_bin *akb_model_trace_bins(akb_model *m)
+{
+    return m->cabac.trace;
 }
 
 /* Packet access */
@@ -1558,6 +1577,8 @@ static uint64_t *counter(akb_model *m, const char *name)
         return &m->in_beats;
     if (!strcmp(name, "BINS"))
         return &m->bins;
+    if (!strcmp(name, "LONGEST_RUN"))
+        return &m->cabac.longest_run;
     return NULL;
 }
 

@@ -39,12 +39,51 @@ uint32_t akb_model_err_first(akb_model *m);
 uint32_t akb_model_err_first_mb(akb_model *m);
 void akb_model_clear_errors(akb_model *m);
 
-/* Counters: SLICES, NALS, MBS, ABORTS, ERRORS, BYTES, IN_BEATS, BINS */
+/* Counters: SLICES, NALS, MBS, ABORTS, ERRORS, BYTES, IN_BEATS, BINS, and
+   LONGEST_RUN, the most bitsOutstanding reached */
 uint64_t akb_model_count(akb_model *m, const char *name);
 void akb_model_clear_count(akb_model *m, const char *name);
 
 void akb_model_reset(akb_model *m);
 void akb_model_free(akb_model *m);
+
+/* Bin trace of the arithmetic coder, for test input that steers bins. Each
+   entry is one engine step with codIRange before it, and for a decision its
+   ctxIdx and the context state before it. */
+enum {
+    AKB_BIN_DECISION,
+    AKB_BIN_BYPASS,
+    AKB_BIN_TERMINATE,
+    AKB_BIN_RESTART
+};
+
+typedef struct {
+    uint16_t range;
+    uint16_t ctx;
+    uint8_t kind;
+    uint8_t bin;
+    uint8_t state;
+    uint8_t mps;
+} akb_model_bin;
+
+typedef struct {
+    uint32_t low;
+    uint32_t range;
+    uint64_t outstanding;
+    uint64_t longest_run;
+} akb_model_engine;
+
+void akb_model_trace(akb_model *m, int on);
+int akb_model_trace_count(akb_model *m);
+const akb_model_bin *akb_model_trace_bins(akb_model *m);
+
+/* Codes one bin of the step's kind on an engine and returns the number of
+   PutBit calls. A decision uses and updates the context in state and mps, or
+   takes the step's own when they are null. */
+int akb_model_bin_code(akb_model_engine *engine, const akb_model_bin *step, int bin, uint8_t *state, uint8_t *mps);
+
+/* valMPS << 6 | pStateIdx of a context at the start of a slice */
+int akb_model_context_init(int ctx, int slice_qp, int cabac_init_idc, int i_slice);
 
 /* Error codes */
 enum {

@@ -87,18 +87,44 @@ enum {
     CTX_ABS_8X8 = 426
 };
 
-/* Arithmetic encoder, clause 9.3.4 */
+/* Arithmetic encoder, clause 9.3.4. A null bit writer only counts, as the
+   steps that akb_model_bin_code codes for the generator. */
+
+static void trace_step(akb_cabac *c, int kind, int bin, int ctx)
+{
+    if (!c->tracing)
+        return;
+    if (c->trace_count == c->trace_capacity) {
+        c->trace_capacity = c->trace_capacity ? 2 * c->trace_capacity : 4096;
+        c->trace = (akb_model_bin *)realloc(c->trace, c->trace_capacity * sizeof(akb_model_bin));
+    }
+    akb_model_bin *step = &c->trace[c->trace_count++];
+    step->range = (uint16_t)c->range;
+    step->ctx = (uint16_t)(ctx < 0 ? 0 : ctx);
+    step->kind = (uint8_t)kind;
+    step->bin = (uint8_t)bin;
+    step->state = ctx < 0 ? 0 : c->state[ctx];
+    step->mps = ctx < 0 ? 0 : c->mps[ctx];
+}
 
 static void put_bit(akb_cabac *c, akb_bits *b, int bit)
 {
+    c->bits_put++;
     if (c->first_bit)
         c->first_bit = 0;
-    else
+    else if (b)
         akb_bits_put(b, (uint64_t)bit, 1);
-    while (c->outstanding > 0) {
-        akb_bits_put(b, (uint64_t)(1 - bit), 1);
-        c->outstanding--;
-    }
+    if (b)
+        for (uint64_t i = 0; i < c->outstanding; i++)
+            akb_bits_put(b, (uint64_t)(1 - bit), 1);
+    c->outstanding = 0;
+}
+
+static void add_outstanding(akb_cabac *c)
+{
+    c->outstanding++;
+    if (c->outstanding > c->longest_run)
+        c->longest_run = c->outstanding;
 }
 
 static void renormalize(akb_cabac *c, akb_bits *b)
@@ -111,7 +137,7 @@ static void renormalize(akb_cabac *c, akb_bits *b)
             put_bit(c, b, 1);
         } else {
             c->low -= 256;
-            c->outstanding++;
+            add_outstanding(c);
         }
         c->range <<= 1;
         c->low <<= 1;
@@ -123,6 +149,7 @@ static void encode_decision(akb_cabac *c, akb_bits *b, int ctx, int bin)
     int state = c->state[ctx];
     uint32_t lps = range_lps[state][(c->range >> 6) & 3];
 
+    trace_step(c, AKB_BIN_DECISION, bin, ctx);
     c->bins++;
     c->range -= lps;
     if (bin != c->mps[ctx]) {
@@ -139,6 +166,7 @@ static void encode_decision(akb_cabac *c, akb_bits *b, int ctx, int bin)
 
 static void encode_bypass(akb_cabac *c, akb_bits *b, int bin)
 {
+    trace_step(c, AKB_BIN_BYPASS, bin, -1);
     c->bins++;
     c->low <<= 1;
     if (bin)
@@ -150,7 +178,7 @@ static void encode_bypass(akb_cabac *c, akb_bits *b, int bin)
         put_bit(c, b, 0);
     } else {
         c->low -= 512;
-        c->outstanding++;
+        add_outstanding(c);
     }
 }
 
@@ -159,11 +187,13 @@ static void encode_flush(akb_cabac *c, akb_bits *b)
     c->range = 2;
     renormalize(c, b);
     put_bit(c, b, (c->low >> 9) & 1);
-    akb_bits_put(b, ((c->low >> 7) & 3) | 1, 2);
+    if (b)
+        akb_bits_put(b, ((c->low >> 7) & 3) | 1, 2);
 }
 
 static void encode_terminate(akb_cabac *c, akb_bits *b, int bin)
 {
+    trace_step(c, AKB_BIN_TERMINATE, bin, -1);
     c->bins++;
     c->range -= 2;
     if (bin) {
@@ -176,13 +206,77 @@ static void encode_terminate(akb_cabac *c, akb_bits *b, int bin)
 
 static void engine_start(akb_cabac *c)
 {
+    trace_step(c, AKB_BIN_RESTART, 0, -1);
     c->low = 0;
     c->range = 510;
     c->first_bit = 1;
     c->outstanding = 0;
 }
 
+int akb_model_bin_code(akb_model_engine *engine, const akb_model_bin *step, int bin, uint8_t *state, uint8_t *mps)
+{
+    akb_cabac c;
+
+    c.low = engine->low;
+    c.range = engine->range;
+    c.first_bit = 0;
+    c.outstanding = engine->outstanding;
+    c.longest_run = engine->longest_run;
+    c.bits_put = 0;
+    c.bins = 0;
+    c.tracing = 0;
+    switch (step->kind) {
+    case AKB_BIN_DECISION:
+        c.state[0] = state ? *state : step->state;
+        c.mps[0] = mps ? *mps : step->mps;
+        encode_decision(&c, NULL, 0, bin);
+        if (state)
+            *state = c.state[0];
+        if (mps)
+            *mps = c.mps[0];
+        break;
+    case AKB_BIN_BYPASS:
+        encode_bypass(&c, NULL, bin);
+        break;
+    case AKB_BIN_TERMINATE:
+        encode_terminate(&c, NULL, bin);
+        break;
+    default:
+        engine_start(&c);
+        break;
+    }
+    engine->low = c.low;
+    engine->range = c.range;
+    engine->outstanding = c.outstanding;
+    engine->longest_run = c.longest_run;
+    return (int)c.bits_put;
+}
+
 /* Slice start: alignment, context and engine initialization */
+
+static void init_context(int ctx, int column, int qp, uint8_t *state, uint8_t *mps)
+{
+    int m = akb_cabac_init_mn[ctx][column][0];
+    int n = akb_cabac_init_mn[ctx][column][1];
+    int pre = ((m * qp) >> 4) + n;
+    pre = pre < 1 ? 1 : pre > 126 ? 126 : pre;
+    if (pre <= 63) {
+        *state = (uint8_t)(63 - pre);
+        *mps = 0;
+    } else {
+        *state = (uint8_t)(pre - 64);
+        *mps = 1;
+    }
+}
+
+int akb_model_context_init(int ctx, int slice_qp, int cabac_init_idc, int i_slice)
+{
+    uint8_t state, mps;
+    int qp = slice_qp < 0 ? 0 : slice_qp > 51 ? 51 : slice_qp;
+
+    init_context(ctx, i_slice ? 0 : 1 + cabac_init_idc, qp, &state, &mps);
+    return mps << 6 | state;
+}
 
 void akb_cabac_slice_start(akb_cabac *c, akb_bits *b, const slice_desc *d, int slice_qp)
 {
@@ -191,19 +285,8 @@ void akb_cabac_slice_start(akb_cabac *c, akb_bits *b, const slice_desc *d, int s
 
     while (b->bits & 7)
         akb_bits_put(b, 1, 1);
-    for (int i = 0; i < AKB_CABAC_CONTEXTS; i++) {
-        int m = akb_cabac_init_mn[i][column][0];
-        int n = akb_cabac_init_mn[i][column][1];
-        int pre = ((m * qp) >> 4) + n;
-        pre = pre < 1 ? 1 : pre > 126 ? 126 : pre;
-        if (pre <= 63) {
-            c->state[i] = (uint8_t)(63 - pre);
-            c->mps[i] = 0;
-        } else {
-            c->state[i] = (uint8_t)(pre - 64);
-            c->mps[i] = 1;
-        }
-    }
+    for (int i = 0; i < AKB_CABAC_CONTEXTS; i++)
+        init_context(i, column, qp, &c->state[i], &c->mps[i]);
     engine_start(c);
     c->bins = 0;
     c->prev_qp_delta_nonzero = 0;
@@ -231,6 +314,10 @@ void akb_cabac_free(akb_cabac *c)
     free(c->mbs);
     c->mbs = NULL;
     c->mbs_capacity = 0;
+    free(c->trace);
+    c->trace = NULL;
+    c->trace_count = 0;
+    c->trace_capacity = 0;
 }
 
 /* Macroblock coding state */

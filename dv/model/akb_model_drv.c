@@ -184,6 +184,20 @@ typedef struct {
     field_list tail;
 } slice_setup;
 
+/* Slice of one kind, with a tail of one-bit flags that are all zero */
+static slice_setup new_slice(int nal_unit_type, int nal_ref_idc, int slice_type, int frame_num, int tail_flags)
+{
+    slice_setup c;
+    memset(&c, 0, sizeof(c));
+    c.nal_unit_type = nal_unit_type;
+    c.nal_ref_idc = nal_ref_idc;
+    c.slice_type = slice_type;
+    c.frame_num = frame_num;
+    for (int i = 0; i < tail_flags; i++)
+        u(&c.tail, 1, 0);
+    return c;
+}
+
 static void slice_descriptor(const sequence *s, const slice_setup *c, int tag)
 {
     beat_t b;
@@ -373,36 +387,37 @@ static mb_desc mb_skip(void)
     return d;
 }
 
-static mb_desc mb_intra_nxn(int base, int eight, int cbp, int varied, int scale)
+/* Coded macroblock with a random mb_qp_delta in -span..span */
+static mb_desc mb_coded(int type, int cbp, int eight, int span, int scale)
 {
     mb_desc d;
     memset(&d, 0, sizeof(d));
-    d.mb_type = base;
+    d.mb_type = type;
     d.transform_8x8 = eight;
     d.cbp_luma = cbp & 15;
     d.cbp_chroma = cbp >> 4;
-    d.qp_delta = (int)(next_random() % 7) - 3;
+    d.qp_delta = (int)(next_random() % (uint32_t)(2 * span + 1)) - span;
+    d.level_scale = scale;
+    return d;
+}
+
+static mb_desc mb_intra_nxn(int base, int eight, int cbp, int varied, int scale)
+{
+    mb_desc d = mb_coded(base, cbp, eight, 3, scale);
     for (int i = 0; i < 16; i++) {
         d.prev_flag[i] = varied ? (int)(next_random() & 1) : 1;
         d.rem_mode[i] = (int)(next_random() % 8);
     }
     d.chroma_mode = varied ? (int)(next_random() % 4) : 0;
-    d.level_scale = scale;
     return d;
 }
 
 static mb_desc mb_intra_16x16(int base, int pred, int chroma, int luma, int varied, int scale)
 {
-    mb_desc d;
-    memset(&d, 0, sizeof(d));
-    d.mb_type = base + 1 + pred + 4 * chroma + (luma ? 12 : 0);
-    d.cbp_luma = luma ? 15 : 0;
-    d.cbp_chroma = chroma;
-    d.qp_delta = (int)(next_random() % 5) - 2;
+    mb_desc d = mb_coded(base + 1 + pred + 4 * chroma + (luma ? 12 : 0), (luma ? 15 : 0) | chroma << 4, 0, 2, scale);
     d.chroma_mode = varied ? (int)(next_random() % 4) : 0;
     d.dc_beat = 1;
     d.ac_first_zero = 1;
-    d.level_scale = scale;
     return d;
 }
 
@@ -417,15 +432,8 @@ static mb_desc mb_pcm(const sequence *s, int base)
 
 static mb_desc mb_inter(int type, int lists, int cbp, int eight, int scale)
 {
-    mb_desc d;
-    memset(&d, 0, sizeof(d));
-    d.mb_type = type;
+    mb_desc d = mb_coded(type, cbp, eight, 2, scale);
     d.lists = lists;
-    d.cbp_luma = cbp & 15;
-    d.cbp_chroma = cbp >> 4;
-    d.transform_8x8 = eight;
-    d.qp_delta = (int)(next_random() % 5) - 2;
-    d.level_scale = scale;
     return d;
 }
 
@@ -439,13 +447,7 @@ static void baseline_stream(void)
 
     write_sps_pps(&s, 1);
 
-    slice_setup idr;
-    memset(&idr, 0, sizeof(idr));
-    idr.nal_unit_type = 5;
-    idr.nal_ref_idc = 3;
-    idr.slice_type = 7;
-    u(&idr.tail, 1, 0);
-    u(&idr.tail, 1, 0);
+    slice_setup idr = new_slice(5, 3, 7, 0, 2);
     slice_descriptor(&s, &idr, 1);
     for (int a = 0; a < size; a++) {
         int interior = a % s.width != 0 && a >= s.width;
@@ -466,17 +468,10 @@ static void baseline_stream(void)
         push_mb(&s, &d, a == size - 1);
     }
 
-    slice_setup p;
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 1;
-    p.nal_ref_idc = 2;
-    p.slice_type = 5;
-    p.frame_num = 1;
+    slice_setup p = new_slice(1, 2, 5, 1, 2);
     p.slice_qp_delta = -3;
     p.cabac_init_idc = 1;
     p.disable_deblocking = 1;
-    u(&p.tail, 1, 0);
-    u(&p.tail, 1, 0);
     slice_descriptor(&s, &p, 1);
     for (int a = 0; a < size; a++) {
         mb_desc d;
@@ -519,14 +514,8 @@ static void baseline_stream(void)
     /* Two I slices, the second starting mid-row */
     int split = 21;
     for (int part = 0; part < 2; part++) {
-        slice_setup c;
-        memset(&c, 0, sizeof(c));
-        c.nal_unit_type = 1;
-        c.nal_ref_idc = 1;
-        c.slice_type = 2;
-        c.frame_num = 2;
+        slice_setup c = new_slice(1, 1, 2, 2, 1);
         c.first_mb = part ? split : 0;
-        u(&c.tail, 1, 0);
         slice_descriptor(&s, &c, 1);
         int end = part ? size : split;
         for (int a = c.first_mb; a < end; a++) {
@@ -546,13 +535,7 @@ static void high422_stream(int chroma_format, int bit_depth, int profile, int wi
 
     write_sps_pps(&s, 2);
 
-    slice_setup idr;
-    memset(&idr, 0, sizeof(idr));
-    idr.nal_unit_type = 5;
-    idr.nal_ref_idc = 3;
-    idr.slice_type = 2;
-    u(&idr.tail, 1, 0);
-    u(&idr.tail, 1, 0);
+    slice_setup idr = new_slice(5, 3, 2, 0, 2);
     slice_descriptor(&s, &idr, 2);
     for (int a = 0; a < size; a++) {
         int interior = a % s.width != 0 && a >= s.width;
@@ -582,15 +565,8 @@ static void high422_stream(int chroma_format, int bit_depth, int profile, int wi
     }
 
     /* P, reference, POC 4 */
-    slice_setup p;
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 1;
-    p.nal_ref_idc = 2;
-    p.slice_type = 0;
-    p.frame_num = 1;
+    slice_setup p = new_slice(1, 2, 0, 1, 2);
     p.poc_lsb = 4;
-    u(&p.tail, 1, 0);
-    u(&p.tail, 1, 0);
     slice_descriptor(&s, &p, 2);
     for (int a = 0; a < size; a++) {
         mb_desc d;
@@ -630,20 +606,13 @@ static void high422_stream(int chroma_format, int bit_depth, int profile, int wi
     }
 
     /* B, non-reference, POC 2, two references in each list */
-    slice_setup bs;
-    memset(&bs, 0, sizeof(bs));
-    bs.nal_unit_type = 1;
-    bs.nal_ref_idc = 0;
-    bs.slice_type = 1;
-    bs.frame_num = 2;
+    slice_setup bs = new_slice(1, 0, 1, 2, 2);
     bs.poc_lsb = 2;
     bs.override = 1;
     bs.cabac_init_idc = 2;
     bs.slice_qp_delta = cabac ? 20 : 0;
     bs.num_ref_minus1[0] = 1;
     bs.num_ref_minus1[1] = 1;
-    u(&bs.tail, 1, 0);
-    u(&bs.tail, 1, 0);
     slice_descriptor(&s, &bs, 2);
     for (int a = 0; a < size; a++) {
         mb_desc d;
@@ -695,16 +664,12 @@ static void high422_stream(int chroma_format, int bit_depth, int profile, int wi
     }
 
     /* P, reference, POC 6, two references */
-    slice_setup p2 = p;
-    memset(&p2.tail, 0, sizeof(p2.tail));
-    p2.frame_num = 2;
+    slice_setup p2 = new_slice(1, 2, 0, 2, 2);
     p2.poc_lsb = 6;
     p2.override = 1;
     p2.cabac_init_idc = 1;
     p2.slice_qp_delta = cabac ? -20 : 0;
     p2.num_ref_minus1[0] = 1;
-    u(&p2.tail, 1, 0);
-    u(&p2.tail, 1, 0);
     slice_descriptor(&s, &p2, 2);
     for (int a = 0; a < size; a++) {
         mb_desc d;
@@ -731,13 +696,7 @@ static void random_p_slice(const sequence *s, uint32_t seed, int bad)
     slice_setup p;
 
     random_state = seed;
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 1;
-    p.nal_ref_idc = 2;
-    p.slice_type = 0;
-    p.frame_num = 1;
-    u(&p.tail, 1, 0);
-    u(&p.tail, 1, 0);
+    p = new_slice(1, 2, 0, 1, 2);
     slice_descriptor(s, &p, 3);
     for (int a = 0; a < size; a++) {
         mb_desc d;
@@ -779,6 +738,7 @@ static int unescape(const uint8_t *in, int length, uint8_t *out)
     return count;
 }
 
+/* Our own count rather than the model's, since it checks the model's packet */
 static int escaped_length(const uint8_t *rbsp, int count)
 {
     int length = 0;
@@ -886,14 +846,7 @@ static void error_cases(void)
 
     /* Macroblock error after skips: the run is not in the packet */
     akb_model_reset(model);
-    slice_setup p;
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 1;
-    p.nal_ref_idc = 2;
-    p.slice_type = 0;
-    p.frame_num = 1;
-    u(&p.tail, 1, 0);
-    u(&p.tail, 1, 0);
+    slice_setup p = new_slice(1, 2, 0, 1, 2);
     slice_descriptor(&s, &p, 5);
     mb_desc d = mb_skip();
     push_mb(&s, &d, 0);
@@ -911,12 +864,7 @@ static void error_cases(void)
 
     /* Level needing level_prefix 16 in Baseline */
     akb_model_reset(model);
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 5;
-    p.nal_ref_idc = 3;
-    p.slice_type = 2;
-    u(&p.tail, 1, 0);
-    u(&p.tail, 1, 0);
+    p = new_slice(5, 3, 2, 0, 2);
     slice_descriptor(&s, &p, 6);
     d = mb_intra_nxn(0, 0, 0, 0, 1);
     push_mb(&s, &d, 0);
@@ -984,18 +932,11 @@ static void pcm_stream(int chroma_format, int bit_depth, int profile)
     write_sps_pps(&s, 4);
     for (int picture = 0; picture < 3; picture++) {
         for (int part = 0; part < 2; part++) {
-            slice_setup c;
-            memset(&c, 0, sizeof(c));
-            c.nal_unit_type = picture == 0 ? 5 : 1;
-            c.nal_ref_idc = picture == 2 ? 0 : 2;
-            c.slice_type = types[picture];
-            c.frame_num = picture;
+            slice_setup c = new_slice(picture == 0 ? 5 : 1, picture == 2 ? 0 : 2, types[picture], picture, 2);
             c.poc_lsb = picture == 2 ? 2 : 4 * picture;
             c.first_mb = part ? split : 0;
             c.cabac_init_idc = (picture + part) % 3;
             c.slice_qp_delta = part ? 5 : -5;
-            u(&c.tail, 1, 0);
-            u(&c.tail, 1, 0);
             slice_descriptor(&s, &c, 4);
             int end = part ? size : split;
             int middle = (c.first_mb + end) / 2;
@@ -1030,13 +971,7 @@ static void cabac_error_cases(void)
 
     /* P_8x8ref0 is not in the CABAC table */
     akb_model_reset(model);
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 1;
-    p.nal_ref_idc = 2;
-    p.slice_type = 0;
-    p.frame_num = 1;
-    u(&p.tail, 1, 0);
-    u(&p.tail, 1, 0);
+    p = new_slice(1, 2, 0, 1, 2);
     slice_descriptor(&s, &p, 9);
     d = mb_skip();
     push_mb(&s, &d, 0);
@@ -1049,12 +984,7 @@ static void cabac_error_cases(void)
 
     /* An 8x8 quadrant with its pattern bit and no level */
     akb_model_reset(model);
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 5;
-    p.nal_ref_idc = 3;
-    p.slice_type = 2;
-    u(&p.tail, 1, 0);
-    u(&p.tail, 1, 0);
+    p = new_slice(5, 3, 2, 0, 2);
     slice_descriptor(&s, &p, 10);
     d = mb_intra_nxn(0, 1, 0x03, 0, 1);
     mb_header_beat(&beats[0], &d);
@@ -1070,10 +1000,7 @@ static void cabac_error_cases(void)
 
     /* cabac_init_idc 3 */
     akb_model_reset(model);
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 1;
-    p.nal_ref_idc = 2;
-    p.slice_type = 0;
+    p = new_slice(1, 2, 0, 0, 0);
     p.cabac_init_idc = 3;
     slice_descriptor(&s, &p, 11);
     check(akb_model_err_sticky(model) == 1u << AKB_ERR_DESC_FIELD, "cabac_init_idc 3");
@@ -1081,12 +1008,7 @@ static void cabac_error_cases(void)
 
     /* Full-scale levels everywhere need cabac_zero_word padding */
     akb_model_reset(model);
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 5;
-    p.nal_ref_idc = 3;
-    p.slice_type = 2;
-    u(&p.tail, 1, 0);
-    u(&p.tail, 1, 0);
+    p = new_slice(5, 3, 2, 0, 2);
     slice_descriptor(&s, &p, 13);
     for (int a = 0; a < 6; a++) {
         d = mb_intra_16x16(0, 2, 0, 1, 0, 1);
@@ -1117,10 +1039,7 @@ static void cabac_error_cases(void)
     akb_model *small = akb_model_new(8, 0, 1, 1);
     akb_model *saved = model;
     model = small;
-    memset(&p, 0, sizeof(p));
-    p.nal_unit_type = 5;
-    p.nal_ref_idc = 3;
-    p.slice_type = 2;
+    p = new_slice(5, 3, 2, 0, 0);
     slice_descriptor(&s, &p, 12);
     check(akb_model_err_sticky(model) == 1u << AKB_ERR_UNSUPPORTED, "CABAC unsupported");
     akb_model_free(small);

@@ -5,6 +5,8 @@
 #include <stddef.h>
 #include <stdint.h>
 
+#include "akb_model.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -179,12 +181,20 @@ typedef struct {
     uint32_t range;
     int first_bit;
     uint64_t outstanding;
+    uint64_t longest_run;
+    uint64_t bits_put;
     uint64_t bins;
     uint8_t state[AKB_CABAC_CONTEXTS];
     uint8_t mps[AKB_CABAC_CONTEXTS];
     int prev_qp_delta_nonzero;
     akb_cabac_mb *mbs;
     size_t mbs_capacity;
+
+    /* bin trace for the generator */
+    int tracing;
+    akb_model_bin *trace;
+    size_t trace_count;
+    size_t trace_capacity;
 } akb_cabac;
 
 void akb_cabac_free(akb_cabac *c);

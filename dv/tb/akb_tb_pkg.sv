@@ -52,6 +52,7 @@ package akb_tb_pkg;
     int          limit = 0;
     int          resets = 3;
     int          pause_cycles = 100;
+    longint      min_run = 0;
 
     function void load();
       int value;
@@ -68,6 +69,7 @@ package akb_tb_pkg;
       void'($value$plusargs("LIMIT=%d", limit));
       void'($value$plusargs("RESETS=%d", resets));
       void'($value$plusargs("PAUSE=%d", pause_cycles));
+      void'($value$plusargs("MIN_RUN=%d", min_run));
       case_name = case_path;
       for (int i = case_path.len() - 1; i >= 0; i--) begin
         if (case_path[i] == "/") begin
@@ -1350,8 +1352,19 @@ package akb_tb_pkg;
                                  akb_ctx_count::slices, akb_ctx_count::checked_bins));
     endfunction
 
+    // Longest run of outstanding bits in the model, which coded the same bins
+    function void check_longest_run();
+      longint run;
+      if (!param_cabac) return;
+      run = board.model_count("LONGEST_RUN");
+      akb_report::note($sformatf("longest outstanding run %0d bits", run));
+      if (cfg.min_run > 0 && run < cfg.min_run)
+        akb_report::fail($sformatf("longest outstanding run %0d bits, the case needs %0d", run, cfg.min_run));
+    endfunction
+
     task finish_stream();
       check_ctx_checker();
+      check_longest_run();
       check_leftovers();
       check_counters("end of test");
       check_idle_and_irq("end of test");

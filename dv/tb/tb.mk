@@ -76,6 +76,8 @@ $(call tb_add,recon_cabac,recon_cabac,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20)
 $(call tb_add,recon_cabac_intra,recon_cabac_intra,stream,+STAT=1 +GAP_PCT=10 +BP_PCT=30)
 $(call tb_add,cabac_error_mb_type,cabac_error_mb_type,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20)
 $(call tb_add,cabac_error_all,cabac_error_all,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20)
+$(call tb_add,cabac_outstanding,cabac_outstanding,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20 +MIN_RUN=2000)
+$(call tb_add,cabac_outstanding_short,cabac_outstanding_short,stream,+STAT=1 +GAP_PCT=0 +BP_PCT=0)
 
 # error injection, one case per error code and one with all of them
 TB_ERROR_CASES := error_coder_then_ingress error_kind error_framing error_unsupported error_desc_field error_entry error_mb_addr \
