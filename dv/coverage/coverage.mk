@@ -5,12 +5,11 @@
 PYTHON ?= python3
 COV_BUILD := $(abspath $(BUILD))/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions
-COV_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-  --coverage-line --coverage-user -j 2
+COV_VL_FLAGS := $(VERILATOR_COV_FLAGS)
 
 # unit testbenches: file list, top module, extra sources and the line that
 # ends a passing run
-COV_UNITS := ep cavlc bae
+COV_UNITS := ep cavlc bae ctx
 COV_UNIT_TOP_ep := tb_akb_ep
 COV_UNIT_PASS_ep := EP TEST PASSED
 COV_UNIT_TOP_cavlc := tb_cavlc
@@ -18,6 +17,9 @@ COV_UNIT_SOURCES_cavlc := dv/unit/cavlc/tb_cavlc.sv dv/unit/cavlc/cavlc_ref.c
 COV_UNIT_PASS_cavlc := tb_cavlc: PASS
 COV_UNIT_TOP_bae := tb_cabac_bae
 COV_UNIT_PASS_bae := tb_cabac_bae: PASS
+COV_UNIT_TOP_ctx := tb_cabac_ctx
+COV_UNIT_SOURCES_ctx := dv/unit/ctx/tb_cabac_ctx.sv dv/unit/ctx/ctx_ref.c dv/model/akb_model_cabac_tables.c
+COV_UNIT_PASS_ctx := tb_cabac_ctx: PASS
 COV_UNIT_SEED ?= 1
 
 COV_UNIT_CHECKS := $(addprefix cov-unit/,$(COV_UNITS))
@@ -33,10 +35,10 @@ coverage: $(RESULTS)/coverage/signoff
 $(RESULTS)/cov-unit/%: FORCE
 	$(call check,cov-unit/$*,rm -rf $(COV_BUILD)/unit/$* && mkdir -p $(COV_BUILD)/unit/$* && \
 	  $(VERILATOR) $(COV_VL_FLAGS) -F $(abspath dv/unit/$*/$*.f) $(abspath $(COV_UNIT_SOURCES_$*)) \
-	    --top-module $(COV_UNIT_TOP_$*) -Mdir $(COV_BUILD)/unit/$*/obj > $(COV_BUILD)/unit/$*/build.log 2>&1 && \
+	    $(VERILATOR_TOP_OPT) $(COV_UNIT_TOP_$*) -Mdir $(COV_BUILD)/unit/$*/obj > $(COV_BUILD)/unit/$*/build.log 2>&1 && \
 	  cd $(COV_BUILD)/unit/$* && \
-	  nice ./obj/V$(COV_UNIT_TOP_$*) +seed=$(COV_UNIT_SEED) +verilator+seed+$(COV_UNIT_SEED) \
-	    +verilator+coverage+file+$(COV_BUILD)/unit/$*/coverage.dat > sim.log 2>&1; \
+	  nice ./obj/V$(COV_UNIT_TOP_$*) +seed=$(COV_UNIT_SEED) \
+	    $(call verilator_run_opts,$(COV_UNIT_SEED),$(COV_BUILD)/unit/$*/coverage.dat) > sim.log 2>&1; \
 	  status=$$?; tail -n 5 $(COV_BUILD)/unit/$*/sim.log; \
 	  test $$status = 0 && grep -q '$(COV_UNIT_PASS_$*)' $(COV_BUILD)/unit/$*/sim.log && \
 	  ! grep -q '%Error' $(COV_BUILD)/unit/$*/sim.log)

@@ -10,7 +10,7 @@ TARGET = 90.0
 
 # report units by file name, first match wins
 UNITS = [
-    ('ingress', r'akb_ingress|akb_mb_store'),
+    ('ingress', r'akb_ingress|akb_mb_store|akb_release_join'),
     ('neighbor', r'akb_neighbor'),
     ('header', r'akb_hdr_writer'),
     ('cavlc', r'akb_cavlc'),
