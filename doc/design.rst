@@ -178,7 +178,9 @@ a context written in the previous cycle takes the written value; a stall
 freezes both stages so the forwarding stays exact. The arithmetic coder keeps
 only the range update in its single-cycle loop; the low register, carry
 resolution and the outstanding bits follow in later stages, and a long run of
-outstanding bits drains at 64 bits a cycle while the coder stalls.
+outstanding bits drains at 64 bits a cycle while the coder stalls. The bits
+that the resolving word writes after the run go out with the last part of the
+run when both fit in 64 bits, and otherwise in one more cycle of their own.
 
 The router moves between the two coders only when the coder it leaves is
 idle, because they share the slot read port and the release strobes. A queue

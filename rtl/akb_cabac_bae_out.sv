@@ -46,7 +46,14 @@ module akb_cabac_bae_out
   logic [   ChunkW-1:0] chunk_d;
   logic [ChunkLenW-1:0] chunk_len_d;
 
-  assign rem_fits = rem_q <= RunW'(ChunkW - 32'(item_i.tail_len));
+  logic                 run_short;
+  logic                 rem_short;
+
+  // The last part of a run takes only what is left of it, because a run can
+  // fit one chunk without its tail, which then goes out in a chunk of its own.
+  assign rem_fits  = rem_q <= RunW'(ChunkW - 32'(item_i.tail_len));
+  assign run_short = item_i.run_len <= RunW'(ChunkW - 32'(item_i.head));
+  assign rem_short = rem_q < RunW'(ChunkW);
 
   always_comb begin
     drain_d = drain_q;
@@ -62,7 +69,8 @@ module akb_cabac_bae_out
           part_run  = ChunkLenW'(item_i.run_len);
           part_tail = 1'b1;
         end else begin
-          part_run = ChunkLenW'(ChunkW) - ChunkLenW'(item_i.head);
+          part_run = run_short ? ChunkLenW'(item_i.run_len)
+              : ChunkLenW'(ChunkW) - ChunkLenW'(item_i.head);
           rem_d = item_i.run_len - RunW'(part_run);
           drain_d = 1'b1;
           item_done = 1'b0;
@@ -72,8 +80,8 @@ module akb_cabac_bae_out
         part_tail = 1'b1;
         drain_d   = 1'b0;
       end else begin
-        part_run = ChunkLenW'(ChunkW);
-        rem_d = rem_q - RunW'(ChunkW);
+        part_run = rem_short ? ChunkLenW'(rem_q) : ChunkLenW'(ChunkW);
+        rem_d = rem_q - RunW'(part_run);
         item_done = 1'b0;
       end
     end
@@ -250,6 +258,11 @@ module akb_cabac_bae_out
   `AKB_ASSERT(a_fifo_bound, count_q <= FifoCountW'(FifoDepth), clk_i, rst_ni)
   `AKB_ASSERT(a_chunk_len, item_valid_i && fifo_ok |-> chunk_len_d <= ChunkLenW'(ChunkW), clk_i,
               rst_ni)
+  `AKB_ASSERT(a_rem_entry,
+              item_valid_i && fifo_ok && !drain_q && !item_done |-> rem_d < item_i.run_len, clk_i,
+              rst_ni)
+  `AKB_ASSERT(a_rem_drain, item_valid_i && fifo_ok && drain_q && !item_done |-> rem_d < rem_q,
+              clk_i, rst_ni)
   `AKB_ASSERT(a_drain_bits_only, drain_q && item_valid_i |-> !item_i.marker, clk_i, rst_ni)
   `AKB_ASSERT(a_bits_len, res_valid_o && res_o.kind == RES_BITS |-> res_o.len != '0, clk_i, rst_ni)
 
