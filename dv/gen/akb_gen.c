@@ -771,7 +771,7 @@ static void gen_picture(akb_gen *g, akb_stream *st, int index, int pic_index)
         refs[ref_count++] = st->dpb[list[0][i]].frame;
     s.mbs = (akb_mb *)calloc((size_t)s.mb_count, sizeof(akb_mb));
     akb_gen_slice_mbs(g, &s, state, frame, refs, ref_count);
-    if (st->steer && s.kind != SLICE_B)
+    if (st->steer)
       akb_steer_slice(g, &s);
 
     /* error injection before this slice */

@@ -434,7 +434,7 @@ static void gen_intra(mb_ctx *c, akb_mb *mb, int type_offset)
     return;
   }
 
-  if (st->worst || st->steer || r < 55 || c->force_t8x8 >= 0) {
+  if (!st->steer && (st->worst || r < 55 || c->force_t8x8 >= 0)) {
     mb->cls = AKB_MB_I4;
     if (c->force_t8x8 >= 0 ? c->force_t8x8 : st->transform_8x8 && !st->worst && !st->steer && akb_chance(g, 0.5)) {
       mb->cls = AKB_MB_I8;
@@ -469,9 +469,13 @@ static void gen_intra(mb_ctx *c, akb_mb *mb, int type_offset)
   } else {
     mb->cls = AKB_MB_I16;
     cur->cls = mb->cls;
-    mb->i16_mode = choose_large_mode(c, 0);
+    mb->i16_mode = st->steer ? 2 : choose_large_mode(c, 0);
     mb->cbp_luma = akb_chance(g, 0.5) ? 15 : 0;
     mb->cbp_chroma = st->chroma_format ? akb_rand_range(g, 0, 2) : 0;
+    if (st->steer) {
+      mb->cbp_luma = 15;
+      mb->cbp_chroma = st->chroma_format ? 2 : 0;
+    }
     mb->mb_type = type_offset + 1 + mb->i16_mode + 4 * mb->cbp_chroma + (mb->cbp_luma ? 12 : 0);
   }
   if (st->chroma_format)
@@ -502,12 +506,12 @@ static void gen_p_inter(mb_ctx *c, akb_mb *mb)
   int nref = c->s->num_ref[0];
   mb->cls = AKB_MB_P;
   c->state[c->addr].cls = AKB_MB_P;
-  mb->mb_type = st->steer ? 3 : akb_rand_range(g, 0, st->cabac ? 3 : 4);
+  mb->mb_type = akb_rand_range(g, 0, st->cabac ? 3 : 4);
   int parts = mb->mb_type == 0 ? 1 : (mb->mb_type <= 2 ? 2 : 4);
   for (int p = 0; p < parts; p++) {
     mb->ref_idx[0][p] = mb->mb_type == 4 ? 0 : akb_rand_range(g, 0, nref - 1);
     if (mb->mb_type >= 3)
-      mb->sub_type[p] = st->steer ? 3 : akb_rand_range(g, 0, 3);
+      mb->sub_type[p] = akb_rand_range(g, 0, 3);
   }
   for (int p = 0; p < parts; p++) {
     int ref = mb->ref_idx[0][p];
@@ -547,10 +551,6 @@ static void gen_p_inter(mb_ctx *c, akb_mb *mb)
       set_motion(c, mb, x, y, w, h, ref, mv);
     }
   }
-  /* the steering picks every mvd from this template */
-  if (st->steer)
-    for (int k = 0; k < 16; k++)
-      mb->mvd[0][k][0] = mb->mvd[0][k][1] = 9;
 }
 
 static void gen_b_inter(mb_ctx *c, akb_mb *mb)
@@ -747,8 +747,12 @@ void akb_gen_slice_mbs(akb_gen *g, akb_slice *s, akb_mb_state *state, akb_frame 
         gen_b_inter(&c, mb);
 
       if (mb->cls != AKB_MB_PCM && mb->cls != AKB_MB_I4 && mb->cls != AKB_MB_I8 && mb->cls != AKB_MB_I16) {
-        mb->cbp_luma = st->steer ? 0 : akb_rand_range(g, 0, 15);
-        mb->cbp_chroma = st->chroma_format && !st->steer ? akb_rand_range(g, 0, 2) : 0;
+        mb->cbp_luma = akb_rand_range(g, 0, 15);
+        mb->cbp_chroma = st->chroma_format ? akb_rand_range(g, 0, 2) : 0;
+        if (st->steer) {
+          mb->cbp_luma = 15;
+          mb->cbp_chroma = st->chroma_format ? 2 : 0;
+        }
         if (st->direct_only)
           mb->cbp_luma = mb->cbp_chroma = 0;
         if (st->chroma_dc_full && st->chroma_format && !mb->cbp_chroma)

@@ -1,4 +1,4 @@
-/* Levels and motion vector differences chosen on the model's coder state, for long runs of outstanding bits */
+/* Residual blocks chosen on the model's coder state, for long runs of outstanding bits */
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -7,515 +7,341 @@
 #include "../model/akb_model.h"
 
 /*
- * We code the slice once with every level at 15 and every mvd component at
- * 9, and keep the model's bin trace. Only the bins of the values themselves
- * depend on what we pick: every other regular bin keeps its context state
- * from the trace. A beam search then walks the slice value by value and tries
- * each magnitude and sign on copies of the coder (codIRange, codILow,
- * bitsOutstanding, the level and mvd contexts and the neighbouring mvds that
- * select them), keeping the copies most likely to carry the run on. Once
- * the best copy holds a run of the target length we keep its choices, then
- * pick values that put a bit, so that the run is resolved inside the slice,
- * and start on the next run.
+ * While a run of outstanding bits is open, the coder's interval holds the
+ * midpoint of its window, and a bin keeps the run only if it takes the part
+ * of the interval that holds the midpoint. Every bin of a run is therefore
+ * forced, and a bin whose value is fixed ends the run with a chance of about
+ * rLPS / codIRange. We fix as few bins as we can: the slice is coded once
+ * as a template with every level at 15, and only its header and
+ * coded_block_flag bins are replayed from the model's bin trace. The
+ * significance map, the levels and their signs of every block are chosen
+ * bin by bin on the coder state, so that they follow the midpoint while a
+ * run is open, and keep the blocks dense with large levels otherwise. A run
+ * that reaches its goal is then ended by bins that put a bit.
  */
 
-#define BEAM 16
-#define CONTEXTS 80
-#define MVD_CONTEXTS 59
+#define ATTEMPTS 4
+#define RETRIES 64
+#define WARM_PERCENT 50
 
-/* ctxIdxOffset of coeff_abs_level_minus1, ITU-T H.264 table 9-34, and
-   ctxBlockCatOffset, table 9-40 */
+/* ctxIdxOffset, ITU-T H.264 table 9-34, and ctxBlockCatOffset, table 9-40 */
+#define CTX_SIG 105
+#define CTX_LAST 166
 #define CTX_ABS 227
-#define CTX_ABS_8X8 426
-#define CTX_MVD_X 40
-#define CTX_MVD_Y 47
+#define CTX_END 276
+static const int map_cat_offset[5] = {0, 15, 29, 44, 47};
 static const int abs_cat_offset[5] = {0, 10, 20, 30, 39};
 
-/* A level (cat 0 to 5) or an mvd component (cat MVD) */
-enum { MVD = 6 };
-
 typedef struct {
-  int16_t *level;
-  int *mvd;
+  int16_t *levels;
   int cat;
-  int index;
-  int raster;
-  int component;
-  int has_top;
-} value_slot;
+  int count;
+} block;
 
-/* One traced step, or one value in place of its prefix, suffix and sign */
+/* A residual block (block >= 0) or one fixed step of the trace */
 typedef struct {
   int step;
-  int level;
+  int block;
 } item;
 
 typedef struct {
-  int parent;
-  int level;
-  int16_t value;
-} choice;
-
-typedef struct {
   akb_model_engine engine;
-  uint8_t state[CONTEXTS];
-  uint8_t mps[CONTEXTS];
-  uint16_t mvd_abs[16][2];
-  uint16_t mvd_top[4][2];
-  int greater;
-  int equal;
-  int choice;
-  uint32_t tie;
-  int ahead;
-  int run_start;
-  int magnitude;
+  uint8_t state[CTX_END - CTX_SIG];
+  uint8_t mps[CTX_END - CTX_SIG];
 } coder;
+
+enum { BUILD, RELEASE };
 
 typedef struct {
   akb_gen *g;
   const akb_model_bin *bins;
-  value_slot *values;
   item *items;
   int item_count;
-  int kmax;
+  block *blocks;
+  int block_count;
+  int chroma_per_8x8;
   int umax;
-  choice *choices;
-  int choice_count;
-  int choice_cap;
-  coder *next;
-  int next_count;
-  int next_cap;
-  int *seen;
-  int stamp;
-  int item;
-  int probing;
-  int probe_hits;
-  uint64_t probe_floor;
-  uint64_t longest;
+  int mode;
+  uint64_t target;
+  uint64_t goal;
+  int short_run;
+  int warm;
+  int perturb;
+  coder c;
 } search;
 
-/* Index of a level or mvd context in a coder's copy */
-static int context_index(int ctx)
-{
-  if (ctx < CTX_ABS)
-    return MVD_CONTEXTS + ctx - CTX_MVD_X;
-  return ctx >= CTX_ABS_8X8 ? ctx - CTX_ABS_8X8 + 49 : ctx - CTX_ABS;
-}
-
-/* Raster 4x4 block of luma4x4BlkIdx */
-static int raster_of(int block)
-{
-  int x = ((block >> 2) & 1) * 2 + (block & 1);
-  int y = ((block >> 3) & 1) * 2 + ((block >> 1) & 1);
-  return 4 * y + x;
-}
-
 typedef struct {
-  value_slot *slots;
+  block *blocks;
   int count;
   int cap;
-  int index;
-} slot_list;
+} block_list;
 
-static value_slot *add_slot(slot_list *l, int cat)
+static void take_block(block_list *l, int16_t *levels, int count, int cat)
 {
+  int coded = 0;
+  for (int i = 0; i < count; i++)
+    coded |= levels[i] != 0;
+  if (!coded)
+    return;
   if (l->count == l->cap) {
-    l->cap = l->cap ? 2 * l->cap : 1024;
-    l->slots = (value_slot *)realloc(l->slots, sizeof(value_slot) * (size_t)l->cap);
+    l->cap = l->cap ? 2 * l->cap : 256;
+    l->blocks = (block *)realloc(l->blocks, sizeof(block) * (size_t)l->cap);
   }
-  value_slot *n = &l->slots[l->count++];
-  memset(n, 0, sizeof(*n));
-  n->cat = cat;
-  n->index = l->index++;
-  return n;
+  block *b = &l->blocks[l->count++];
+  b->levels = levels;
+  b->count = count;
+  b->cat = cat;
 }
 
-static void take_level(slot_list *l, int16_t *p, int cat)
-{
-  if (*p)
-    add_slot(l, cat)->level = p;
-}
-
-/* Values of the slice in coding order, the order of their bypass bins. We
-   steer mvds only in P_8x8 macroblocks of 4x4 partitions one macroblock
-   wide, so that the top neighbour is the macroblock before. */
-static int value_slots(const akb_slice *s, value_slot **out)
+/* Coded blocks of the slice in coding order */
+static int slice_blocks(const akb_slice *s, block **out)
 {
   int chroma_blocks = s->stream->chroma_format == 2 ? 8 : 4;
-  slot_list l = {NULL, 0, 0, 0};
+  block_list l = {NULL, 0, 0};
 
   for (int i = 0; i < s->mb_count; i++) {
     akb_mb *mb = &s->mbs[i];
     if (mb->skip || mb->cls == AKB_MB_PCM)
       continue;
-    if (mb->cls == AKB_MB_P) {
-      if (mb->mb_type != 3 || s->stream->width_mbs != 1) {
-        fprintf(stderr, "akb_gen: steering takes P_8x8 macroblocks in pictures one macroblock wide only\n");
-        exit(1);
-      }
-      for (int blk = 0; blk < 16; blk++)
-        for (int component = 0; component < 2; component++) {
-          value_slot *n = add_slot(&l, MVD);
-          n->mvd = &mb->mvd[0][blk][component];
-          n->index = 2 * blk + component;
-          n->raster = raster_of(blk);
-          n->component = component;
-          n->has_top = i > 0;
-        }
+    if (mb->t8x8) {
+      fprintf(stderr, "akb_gen: steering takes 4x4 transforms only\n");
+      exit(1);
     }
-    l.index = 0;
-    if (mb->cls == AKB_MB_I16)
-      for (int n = 15; n >= 0; n--)
-        take_level(&l, &mb->dc[n], 0);
-    for (int q = 0; q < 4; q++) {
-      if (!((mb->cbp_luma >> q) & 1))
-        continue;
-      if (mb->t8x8) {
-        l.index = 0;
-        for (int n = 63; n >= 0; n--)
-          take_level(&l, &mb->l8[q][n], 5);
-        continue;
-      }
-      for (int k = 4 * q; k < 4 * q + 4; k++) {
-        l.index = 0;
-        for (int n = 15; n >= 0; n--)
-          take_level(&l, &mb->ac[k][n], mb->cls == AKB_MB_I16 ? 1 : 2);
-      }
-    }
+    int i16 = mb->cls == AKB_MB_I16;
+    if (i16)
+      take_block(&l, mb->dc, 16, 0);
+    for (int q = 0; q < 4; q++)
+      if ((mb->cbp_luma >> q) & 1)
+        for (int k = 4 * q; k < 4 * q + 4; k++)
+          take_block(&l, mb->ac[k] + i16, 16 - i16, i16 ? 1 : 2);
     if (!s->stream->chroma_format || !mb->cbp_chroma)
       continue;
-    for (int comp = 0; comp < 2; comp++) {
-      l.index = 0;
-      for (int n = chroma_blocks - 1; n >= 0; n--)
-        take_level(&l, &mb->cdc[comp][n], 3);
-    }
+    for (int comp = 0; comp < 2; comp++)
+      take_block(&l, mb->cdc[comp], chroma_blocks, 3);
     if (mb->cbp_chroma == 2)
       for (int comp = 0; comp < 2; comp++)
-        for (int b = 0; b < chroma_blocks; b++) {
-          l.index = 0;
-          for (int n = 15; n >= 1; n--)
-            take_level(&l, &mb->cac[comp][b][n], 4);
-        }
+        for (int b = 0; b < chroma_blocks; b++)
+          take_block(&l, mb->cac[comp][b] + 1, 15, 4);
   }
-  *out = l.slots;
+  *out = l.blocks;
   return l.count;
 }
 
-static int base_context(const value_slot *l)
+static int straddles(const akb_model_engine *e)
 {
-  return l->cat == 5 ? CTX_ABS_8X8 : CTX_ABS + abs_cat_offset[l->cat];
+  return e->low < 512 && e->low + e->range > 512;
 }
 
-/* ctxIdx of prefix bin k of an mvd component, clause 9.3.3.1.1.7 */
-static int mvd_context(const value_slot *l, const coder *c, int k)
+static void new_goal(search *x)
 {
-  int offset = l->component ? CTX_MVD_Y : CTX_MVD_X;
-  if (k)
-    return offset + (k < 4 ? 2 + k : 6);
-  int x = l->raster & 3;
-  int y = l->raster >> 2;
-  int sum = x ? c->mvd_abs[l->raster - 1][l->component] : 0;
-  sum += y ? c->mvd_abs[l->raster - 4][l->component] : c->mvd_top[x][l->component];
-  return offset + (sum < 3 ? 0 : sum > 32 ? 2 : 1);
+  x->mode = BUILD;
+  x->goal = x->target + (uint64_t)akb_rand_range(x->g, 0, (int)x->target);
 }
 
-/* ctxIdx of prefix bin k of a level, clause 9.3.3.1.3 */
-static int prefix_context(const value_slot *l, int greater, int equal, int k)
+/* Bookkeeping before a bin that puts a bit, or not */
+static void ended(search *x, int puts)
 {
-  int cap = l->cat == 3 ? 3 : 4;
-  if (k == 0)
-    return base_context(l) + (greater ? 0 : (1 + equal > 4 ? 4 : 1 + equal));
-  return base_context(l) + 5 + (greater > cap ? cap : greater);
-}
-
-static void offer(search *x, const coder *c)
-{
-  if (x->probing) {
-    x->probe_hits += c->engine.outstanding >= x->probe_floor;
+  if (!puts)
     return;
-  }
-  if (x->next_count == x->next_cap) {
-    x->next_cap = x->next_cap ? 2 * x->next_cap : 1024;
-    x->next = (coder *)realloc(x->next, sizeof(coder) * (size_t)x->next_cap);
-  }
-  coder *n = &x->next[x->next_count++];
-  *n = *c;
-  n->tie = akb_rand(x->g);
+  if (x->mode == RELEASE)
+    new_goal(x);
+  else if (x->c.engine.outstanding && x->c.engine.outstanding < x->target)
+    x->short_run = 1;
 }
 
-static int add_choice(search *x, int parent, int level, int value)
-{
-  if (x->probing)
-    return -1;
-  if (x->choice_count == x->choice_cap) {
-    x->choice_cap = x->choice_cap ? 2 * x->choice_cap : 4096;
-    x->choices = (choice *)realloc(x->choices, sizeof(choice) * (size_t)x->choice_cap);
-  }
-  choice *c = &x->choices[x->choice_count];
-  c->parent = parent;
-  c->level = level;
-  c->value = (int16_t)value;
-  return x->choice_count++;
-}
-
-/* Sets the neighbour data a chosen value leaves behind */
-static void settle(coder *c, const value_slot *l, int value)
-{
-  if (l->cat == MVD)
-    c->mvd_abs[l->raster][l->component] = (uint16_t)abs(value);
-  else if (abs(value) == 1)
-    c->equal++;
-  else
-    c->greater++;
-}
-
-static void finish(search *x, const coder *from, coder *c, int slot, int value)
-{
-  settle(c, &x->values[slot], value);
-  c->magnitude = abs(value);
-  c->choice = add_choice(x, from->choice, slot, value);
-  offer(x, c);
-}
-
-/* Exp-Golomb suffixes (k from k0) and signs of a value that has run through
-   its prefix, by depth-first search over (codILow, position in the code).
-   The first path to a position stands for every other path to it, and a
-   path that puts a bit is dropped. */
-enum { PHASE_UNARY, PHASE_SUFFIX, PHASE_SIGN };
-
-typedef struct {
-  search *x;
-  const coder *from;
-  const coder *start;
-  int slot;
-  int k0;
-  int umax;
-  int base;
-} suffix_walk;
-
-static void walk(suffix_walk *w, akb_model_engine e, int phase, int u, int left, int value)
-{
-  static const akb_model_bin bypass = {.kind = AKB_BIN_BYPASS};
-  int key = ((phase * 16 + u) * 16 + left) * 1024 + (int)e.low;
-  if (w->x->seen[key] == w->x->stamp)
-    return;
-  w->x->seen[key] = w->x->stamp;
-
-  for (int bin = 0; bin < 2; bin++) {
-    akb_model_engine next = e;
-    int k = w->k0 + u;
-    if (phase == PHASE_UNARY && bin && u >= w->umax)
-      continue;
-    if (akb_model_bin_code(&next, &bypass, bin, NULL, NULL))
-      continue;
-    if (phase == PHASE_SIGN) {
-      int magnitude = w->base + (1 << w->k0) * ((1 << u) - 1) + value;
-      coder c = *w->from;
-      c.engine = next;
-      finish(w->x, w->start, &c, w->slot, bin ? -magnitude : magnitude);
-    } else if (phase == PHASE_UNARY && bin) {
-      walk(w, next, PHASE_UNARY, u + 1, 0, 0);
-    } else if (phase == PHASE_UNARY) {
-      walk(w, next, k ? PHASE_SUFFIX : PHASE_SIGN, u, k, 0);
-    } else {
-      walk(w, next, left > 1 ? PHASE_SUFFIX : PHASE_SIGN, u, left - 1, 2 * value + bin);
-    }
-  }
-}
-
-/* Every magnitude and sign of one value from one coder. A level has a
-   prefix of up to 14 bins and an Exp-Golomb suffix of order 0 from 15 on, an
-   mvd component up to 9 bins and order 3 from 9 on, and zero has no sign. */
-static void try_value(search *x, const coder *from, int slot)
+/* One chosen bin, a decision on ctx or a bypass bin (ctx < 0). Building,
+   we take the value that keeps the run, else the one that keeps the
+   midpoint inside the interval, else the preferred one. Releasing, we take
+   a value that puts a bit. */
+static int choose_bin(search *x, int ctx, int preferred, int allowed)
 {
   static const akb_model_bin decision = {.kind = AKB_BIN_DECISION};
   static const akb_model_bin bypass = {.kind = AKB_BIN_BYPASS};
-  const value_slot *l = &x->values[slot];
-  int mvd = l->cat == MVD;
-  int cut = mvd ? 9 : 14;
-  coder c = *from;
+  const akb_model_bin *step = ctx < 0 ? &bypass : &decision;
+  coder *c = &x->c;
+  akb_model_engine engine[2];
+  uint8_t state[2];
+  uint8_t mps[2];
+  int puts[2];
+  int score[2];
 
-  if (mvd && l->index == 0) {
-    for (int i = 0; i < 4; i++)
-      for (int component = 0; component < 2; component++)
-        c.mvd_top[i][component] = l->has_top ? c.mvd_abs[12 + i][component] : 0;
-    memset(c.mvd_abs, 0, sizeof(c.mvd_abs));
-  }
-  if (!mvd && l->index == 0)
-    c.greater = c.equal = 0;
-  for (int k = 0; k < cut; k++) {
-    int ctx = context_index(mvd ? mvd_context(l, &c, k) : prefix_context(l, c.greater, c.equal, k));
-
-    /* a zero at bin k: magnitude k for an mvd, k + 1 for a level */
-    coder stop = c;
-    if (akb_model_bin_code(&stop.engine, &decision, 0, &stop.state[ctx], &stop.mps[ctx]))
-      stop.run_start = x->item;
-    int magnitude = mvd ? k : k + 1;
-    for (int sign = 0; sign < (magnitude ? 2 : 1); sign++) {
-      coder done = stop;
-      if (magnitude && akb_model_bin_code(&done.engine, &bypass, sign, NULL, NULL))
-        done.run_start = x->item;
-      finish(x, from, &done, slot, sign ? -magnitude : magnitude);
-    }
-    if (akb_model_bin_code(&c.engine, &decision, 1, &c.state[ctx], &c.mps[ctx]))
-      c.run_start = x->item;
-  }
-
-  suffix_walk w = {x, &c, from, slot, mvd ? 3 : 0, mvd ? x->umax : x->kmax, mvd ? 9 : 15};
-  x->stamp++;
-  walk(&w, c.engine, PHASE_UNARY, 0, 0, 0);
-}
-
-/* A candidate that ends a block must also come through the bins up to the
-   next level and leave that level some value that puts no bit. */
-static int lookahead(search *x, coder c, int t)
-{
-  int u = t + 1;
-  for (; u < x->item_count && x->items[u].level < 0; u++) {
-    const akb_model_bin *step = &x->bins[x->items[u].step];
-    if (akb_model_bin_code(&c.engine, step, step->bin, NULL, NULL))
-      return 0;
-  }
-  if (u == t + 1 || u >= x->item_count)
-    return 1;
-  x->probing = 1;
-  x->probe_hits = 0;
-  x->probe_floor = c.engine.outstanding;
-  try_value(x, &c, x->items[u].level);
-  x->probing = 0;
-  return x->probe_hits > 0;
-}
-
-/* A coder whose interval holds both sides of the window's midpoint codes
-   on without a PutBit as long as each fixed bin keeps the midpoint, but
-   inside a run every other bin is forced by the same rule, so only the start
-   of a run is ours to choose. We prefer such coders, then the older run, then
-   the larger value, which trains the contexts towards long suffixes, then the
-   midpoint low in the interval, since a most probable symbol keeps the lower
-   part. */
-static int straddles(const coder *c)
-{
-  return c->engine.low < 512 && c->engine.low + c->engine.range > 513;
-}
-
-static int better(const coder *a, const coder *b)
-{
-  if (a->ahead != b->ahead)
-    return a->ahead > b->ahead;
-  if (straddles(a) != straddles(b))
-    return straddles(a);
-  if (a->run_start != b->run_start)
-    return a->run_start < b->run_start;
-  uint64_t margin_a = (uint64_t)(512 - (int)a->engine.low) * b->engine.range;
-  uint64_t margin_b = (uint64_t)(512 - (int)b->engine.low) * a->engine.range;
-  if (a->magnitude != b->magnitude)
-    return a->magnitude > b->magnitude;
-  if (straddles(a) && margin_a != margin_b)
-    return margin_a < margin_b;
-  return a->tie > b->tie;
-}
-
-static int compare_coders(const void *a, const void *b)
-{
-  return better((const coder *)a, (const coder *)b) ? -1 : better((const coder *)b, (const coder *)a) ? 1 : 0;
-}
-
-/* The best BEAM of the candidates, at most one for each (codILow, codIRange) */
-static int select_beam(search *x, coder *beam, int width, int t)
-{
-  int block_end = t + 1 < x->item_count && x->items[t + 1].level < 0;
-  for (int i = 0; i < x->next_count; i++)
-    x->next[i].ahead = !block_end || lookahead(x, x->next[i], t);
-  qsort(x->next, (size_t)x->next_count, sizeof(coder), compare_coders);
-  int count = 0;
-  for (int i = 0; i < x->next_count && count < width; i++) {
-    int same = 0;
-    for (int j = 0; j < count && !same; j++)
-      same = beam[j].engine.low == x->next[i].engine.low && beam[j].engine.range == x->next[i].engine.range &&
-             beam[j].greater == x->next[i].greater && beam[j].equal == x->next[i].equal;
-    if (!same)
-      beam[count++] = x->next[i];
-  }
-  x->next_count = 0;
-  return count;
-}
-
-/* Writes the values on the path of a coder */
-static void commit(search *x, const coder *c)
-{
-  for (int n = c->choice; n >= 0; n = x->choices[n].parent) {
-    const value_slot *l = &x->values[x->choices[n].level];
-    if (l->mvd)
-      *l->mvd = x->choices[n].value;
+  for (int bin = 0; bin < 2; bin++) {
+    engine[bin] = c->engine;
+    state[bin] = ctx < 0 ? 0 : c->state[ctx - CTX_SIG];
+    mps[bin] = ctx < 0 ? 0 : c->mps[ctx - CTX_SIG];
+    puts[bin] = akb_model_bin_code(&engine[bin], step, bin, &state[bin], &mps[bin]);
+    int open = x->warm && c->engine.outstanding > 0;
+    if (x->mode == RELEASE)
+      score[bin] = 4 * (puts[bin] > 0);
+    else if (open)
+      score[bin] = 4 * !puts[bin] + 2 * straddles(&engine[bin]);
     else
-      *l->level = x->choices[n].value;
+      score[bin] = 0;
+    score[bin] += bin == preferred;
+    if (!((allowed >> bin) & 1))
+      score[bin] = -1;
   }
-  if (c->engine.longest_run > x->longest)
-    x->longest = c->engine.longest_run;
+  int bin = score[1] > score[0];
+  if (x->perturb > 0 && allowed == 3) {
+    x->perturb--;
+    bin = akb_rand_range(x->g, 0, 1);
+  }
+
+  ended(x, puts[bin]);
+  c->engine = engine[bin];
+  if (ctx >= 0) {
+    c->state[ctx - CTX_SIG] = state[bin];
+    c->mps[ctx - CTX_SIG] = mps[bin];
+  }
+  if (x->mode == BUILD && c->engine.outstanding >= x->goal)
+    x->mode = RELEASE;
+  return bin;
 }
 
-static void run_search(search *x, const coder *start, uint64_t target)
+/* ctxIdxInc of a significance map flag, clause 9.3.3.1.3 */
+static int map_increment(const search *x, const block *b, int index)
 {
-  coder *beam = (coder *)malloc(sizeof(coder) * BEAM);
-  int width = 1;
-  int release = 0;
-  uint64_t goal = target + (uint64_t)akb_rand_range(x->g, 0, (int)target);
+  if (b->cat != 3)
+    return index;
+  index /= x->chroma_per_8x8;
+  return index < 2 ? index : 2;
+}
 
-  beam[0] = *start;
-  for (int t = 0; t < x->item_count; t++) {
-    const item *it = &x->items[t];
-    x->item = t;
-    if (it->level < 0) {
-      for (int i = 0; i < width; i++) {
-        coder *c = &beam[i];
-        const akb_model_bin *step = &x->bins[it->step];
-        if (akb_model_bin_code(&c->engine, step, step->bin, NULL, NULL)) {
-          c->run_start = t;
-          release = 0;
-        }
-      }
-      continue;
-    }
+/* One residual block: significance map, then levels in reverse order with
+   a unary prefix of up to 14 bins, an Exp-Golomb suffix and the sign */
+static void code_block(search *x, const block *b)
+{
+  int significant[16];
+  int last = 0;
 
-    for (int i = 0; i < width; i++)
-      try_value(x, &beam[i], it->level);
-
-    /* while releasing, the candidate with the fewest outstanding bits */
-    if (release) {
-      coder *low = &x->next[0];
-      for (int i = 1; i < x->next_count; i++)
-        if (x->next[i].engine.outstanding < low->engine.outstanding)
-          low = &x->next[i];
-      release = low->engine.outstanding >= beam[0].engine.outstanding;
-      beam[0] = *low;
-      x->next_count = 0;
-      continue;
-    }
-    width = select_beam(x, beam, BEAM, t);
-    int longest = 0;
-    for (int i = 1; i < width; i++)
-      if (beam[i].engine.outstanding > beam[longest].engine.outstanding)
-        longest = i;
-    if (beam[longest].engine.outstanding < goal)
-      continue;
-
-    /* long enough: keep this path and resolve the run */
-    beam[0] = beam[longest];
-    commit(x, &beam[0]);
-    x->choice_count = 0;
-    beam[0].choice = -1;
-    beam[0].engine.longest_run = beam[0].engine.outstanding;
-    width = 1;
-    release = 1;
-    goal = target + (uint64_t)akb_rand_range(x->g, 0, (int)target);
+  memset(significant, 0, sizeof(significant));
+  for (int i = 0; i < b->count - 1 && !last; i++) {
+    int inc = map_increment(x, b, i);
+    significant[i] = choose_bin(x, CTX_SIG + map_cat_offset[b->cat] + inc, 1, 3);
+    if (significant[i])
+      last = choose_bin(x, CTX_LAST + map_cat_offset[b->cat] + inc, 0, 3);
   }
+  if (!last)
+    significant[b->count - 1] = 1;
 
-  int best = 0;
-  for (int i = 1; i < width; i++)
-    if (beam[i].engine.longest_run > beam[best].engine.longest_run)
-      best = i;
-  commit(x, &beam[best]);
-  free(beam);
+  int greater = 0;
+  int equal = 0;
+  int base = CTX_ABS + abs_cat_offset[b->cat];
+  int cap = b->cat == 3 ? 3 : 4;
+  for (int i = b->count - 1; i >= 0; i--) {
+    b->levels[i] = 0;
+    if (!significant[i])
+      continue;
+    int magnitude = 1;
+    for (int k = 0; k < 14; k++) {
+      int inc = k ? 5 + (greater < cap ? greater : cap) : greater ? 0 : (equal < 3 ? 1 + equal : 4);
+      if (!choose_bin(x, base + inc, 1, 3))
+        break;
+      magnitude++;
+    }
+    if (magnitude == 15) {
+      int u = 0;
+      while (choose_bin(x, -1, 0, u < x->umax ? 3 : 1))
+        u++;
+      int suffix = 0;
+      for (int k = 0; k < u; k++)
+        suffix = 2 * suffix + choose_bin(x, -1, akb_rand_range(x->g, 0, 1), 3);
+      magnitude += (1 << u) - 1 + suffix;
+    }
+    int negative = choose_bin(x, -1, akb_rand_range(x->g, 0, 1), 3);
+    b->levels[i] = (int16_t)(negative ? -magnitude : magnitude);
+    if (magnitude > 1)
+      greater++;
+    else
+      equal++;
+  }
+}
+
+/* Items of the trace: the bins of each block's significance map and
+   levels are one item, every other bin a fixed step */
+static void match_items(search *x, int bin_count)
+{
+  const akb_model_bin *bins = x->bins;
+  int next = 0;
+
+  for (int i = 0; i < bin_count;) {
+    int ctx = bins[i].ctx;
+    if (bins[i].kind != AKB_BIN_DECISION || ctx < CTX_SIG || ctx >= CTX_END) {
+      x->items[x->item_count].step = i++;
+      x->items[x->item_count++].block = -1;
+      continue;
+    }
+    const block *b = next < x->block_count ? &x->blocks[next] : NULL;
+    int span = b ? 2 * (b->count - 1) + 16 * b->count : 0;
+    int ok = b && ctx == CTX_SIG + map_cat_offset[b->cat] && i + span <= bin_count;
+    for (int k = 0; ok && k < span; k++)
+      ok = bins[i + k].kind == AKB_BIN_BYPASS || (bins[i + k].ctx >= CTX_SIG && bins[i + k].ctx < CTX_END);
+    if (!ok) {
+      fprintf(stderr, "akb_gen: steering cannot match block %d of %d to the bins at %d\n", next, x->block_count, i);
+      exit(1);
+    }
+    x->items[x->item_count].step = i;
+    x->items[x->item_count++].block = next++;
+    i += span;
+  }
+  if (next != x->block_count) {
+    fprintf(stderr, "akb_gen: steering matched %d of %d blocks\n", next, x->block_count);
+    exit(1);
+  }
+}
+
+/* We keep the state at the last block that starts outside a run. A run
+   that ends short of the target sends us back there, and a few bins after
+   it then take random values, up to RETRIES times. Runs are followed only
+   in the second half of the slice's blocks, so that the first half trains
+   the contexts towards dense blocks of large levels. */
+static uint64_t run_search(search *x, const akb_slice *s)
+{
+  memset(&x->c, 0, sizeof(x->c));
+  for (int ctx = CTX_SIG; ctx < CTX_END; ctx++) {
+    int init = akb_model_context_init(ctx, s->slice_qp, s->cabac_init_idc, s->kind == SLICE_I);
+    x->c.state[ctx - CTX_SIG] = (uint8_t)(init & 63);
+    x->c.mps[ctx - CTX_SIG] = (uint8_t)(init >> 6);
+  }
+  new_goal(x);
+
+  coder saved = x->c;
+  uint64_t saved_goal = x->goal;
+  int saved_item = -1;
+  int retries = 0;
+  for (int t = 0; t < x->item_count;) {
+    const item *it = &x->items[t];
+    if (it->block >= 0 && t != saved_item && x->mode == BUILD && !x->c.engine.outstanding) {
+      saved = x->c;
+      saved_goal = x->goal;
+      saved_item = t;
+      retries = 0;
+    }
+
+    x->short_run = 0;
+    x->warm = it->block >= x->block_count * WARM_PERCENT / 100;
+    if (it->block >= 0) {
+      code_block(x, &x->blocks[it->block]);
+    } else {
+      const akb_model_bin *step = &x->bins[it->step];
+      akb_model_engine e = x->c.engine;
+      int puts = akb_model_bin_code(&e, step, step->bin, NULL, NULL);
+      ended(x, puts);
+      x->c.engine = e;
+    }
+
+    if (x->short_run && saved_item >= 0 && retries < RETRIES) {
+      x->c = saved;
+      x->mode = BUILD;
+      x->goal = saved_goal;
+      t = saved_item;
+      retries++;
+      x->perturb = 1 + retries % 8;
+      continue;
+    }
+    t++;
+  }
+  return x->c.engine.longest_run;
 }
 
 void akb_steer_slice(akb_gen *g, akb_slice *s)
@@ -524,12 +350,16 @@ void akb_steer_slice(akb_gen *g, akb_slice *s)
   akb_model *m = akb_model_new(g->cfg.build_max_width, g->cfg.build_cabac, g->cfg.build_8x8, g->cfg.build_422);
   akb_record r;
   search x;
-  coder start;
 
   memset(&x, 0, sizeof(x));
-  memset(&start, 0, sizeof(start));
   x.g = g;
-  int level_count = value_slots(s, &x.values);
+  x.target = (uint64_t)g->cfg.outstanding_run;
+  x.chroma_per_8x8 = st->chroma_format == 2 ? 2 : 1;
+  x.block_count = slice_blocks(s, &x.blocks);
+  if (!x.block_count) {
+    akb_model_free(m);
+    return;
+  }
 
   /* template slice through the model */
   akb_record_init(&r, 0);
@@ -538,62 +368,31 @@ void akb_steer_slice(akb_gen *g, akb_slice *s)
   for (int i = 0; i < r.count; i++)
     akb_model_push_beat(m, r.beats[i].w, r.last[i]);
   int bin_count = akb_model_trace_count(m);
-  akb_model_bin *bins = (akb_model_bin *)malloc(sizeof(akb_model_bin) * (size_t)(bin_count ? bin_count : 1));
+  akb_model_bin *bins = (akb_model_bin *)malloc(sizeof(akb_model_bin) * (size_t)bin_count);
   memcpy(bins, akb_model_trace_bins(m), sizeof(akb_model_bin) * (size_t)bin_count);
   x.bins = bins;
+  x.items = (item *)malloc(sizeof(item) * (size_t)bin_count);
+  match_items(&x, bin_count);
 
-  /* the level and mvd contexts as the slice starts them */
-  for (int i = 0; i < CONTEXTS; i++) {
-    int ctx = i < 49 ? CTX_ABS + i : i < MVD_CONTEXTS ? CTX_ABS_8X8 + i - 49 : CTX_MVD_X + i - MVD_CONTEXTS;
-    if (ctx > CTX_MVD_Y + 6 && ctx < CTX_ABS)
-      continue;
-    int init = akb_model_context_init(ctx, s->slice_qp, s->cabac_init_idc, s->kind == SLICE_I);
-    start.state[i] = (uint8_t)(init & 63);
-    start.mps[i] = (uint8_t)(init >> 6);
-  }
+  /* the longest suffix whose every level fits 2^(7 + BitDepth) and the
+     record's 16 bits */
+  int limit = st->bit_depth >= 8 ? 32767 : (1 << (7 + st->bit_depth)) - 1;
+  while (x.umax < 14 && 13 + (2 << (x.umax + 1)) <= limit)
+    x.umax++;
 
-  /* items: each value takes the prefix bins before its bypass bins */
-  x.items = (item *)malloc(sizeof(item) * (size_t)(bin_count ? bin_count : 1));
-  int level = 0;
-  for (int i = 0; i < bin_count;) {
-    if (bins[i].kind != AKB_BIN_BYPASS) {
-      x.items[x.item_count].step = i++;
-      x.items[x.item_count++].level = -1;
-      continue;
+  /* a few passes with other random suffixes and signs, keeping the best */
+  size_t size = sizeof(akb_mb) * (size_t)s->mb_count;
+  akb_mb *best = (akb_mb *)malloc(size);
+  uint64_t longest = 0;
+  for (int attempt = 0; attempt < ATTEMPTS && longest < x.target; attempt++) {
+    uint64_t reached = run_search(&x, s);
+    if (attempt == 0 || reached > longest) {
+      longest = reached;
+      memcpy(best, s->mbs, size);
     }
-    int count = 0;
-    while (i + count < bin_count && bins[i + count].kind == AKB_BIN_BYPASS)
-      count++;
-    const value_slot *l = level < level_count ? &x.values[level] : NULL;
-    int prefix = l && l->cat == MVD ? 9 : 14;
-    int ok = l && count == (l->cat == MVD ? 5 : 2) && x.item_count >= prefix;
-    for (int k = 0; ok && k < prefix; k++) {
-      const akb_model_bin *b = &bins[x.items[x.item_count - prefix + k].step];
-      int want = l->cat == MVD ? (l->component ? CTX_MVD_Y : CTX_MVD_X) + (k < 4 ? 2 + k : 6)
-                               : prefix_context(l, l->index, 0, k);
-      ok = b->kind == AKB_BIN_DECISION && b->bin == 1 && (b->ctx == want || (l->cat == MVD && k == 0 && b->ctx >= want - 2 && b->ctx <= want));
-    }
-    if (!ok) {
-      fprintf(stderr, "akb_gen: steering cannot match value %d of %d to the bins at %d\n", level, level_count, i);
-      exit(1);
-    }
-    x.item_count -= prefix;
-    x.items[x.item_count].step = i;
-    x.items[x.item_count++].level = level++;
-    i += count;
   }
-  if (level != level_count) {
-    fprintf(stderr, "akb_gen: steering matched %d of %d values\n", level, level_count);
-    exit(1);
-  }
-
-  /* longest suffix whose every value fits the level limit */
-  while (x.kmax < 14 && 13 + (2 << (x.kmax + 1)) <= st->level_limit)
-    x.kmax++;
-  x.umax = 6;
-  x.seen = (int *)calloc(3 * 16 * 16 * 1024, sizeof(int));
-  start.choice = -1;
-  run_search(&x, &start, (uint64_t)g->cfg.outstanding_run);
+  memcpy(s->mbs, best, size);
+  free(best);
 
   /* the steered slice through a fresh model, which has the last word */
   akb_model_reset(m);
@@ -603,20 +402,17 @@ void akb_steer_slice(akb_gen *g, akb_slice *s)
   for (int i = 0; i < r.count; i++)
     akb_model_push_beat(m, r.beats[i].w, r.last[i]);
   uint64_t reached = akb_model_count(m, "LONGEST_RUN");
-  if (reached != x.longest)
+  if (reached != longest)
     fprintf(stderr, "akb_gen: steering expected a run of %llu bits, the model reached %llu\n",
-            (unsigned long long)x.longest, (unsigned long long)reached);
+            (unsigned long long)longest, (unsigned long long)reached);
   if (reached > g->longest_run)
     g->longest_run = reached;
   if (getenv("AKB_TRACE"))
-    fprintf(stderr, "akb_gen: slice %d of stream %d: %d values, longest run %llu bits\n", s->slice_id, st->tag,
-            level_count, (unsigned long long)reached);
+    fprintf(stderr, "akb_gen: slice %d of stream %d: %d blocks, longest run %llu bits\n", s->slice_id, st->tag,
+            x.block_count, (unsigned long long)reached);
 
-  free(x.seen);
   free(x.items);
-  free(x.choices);
-  free(x.next);
-  free(x.values);
+  free(x.blocks);
   free(bins);
   free(r.beats);
   free(r.last);
