@@ -2,6 +2,7 @@
 # Words: OUT_DIR TOP FILELIST SDC THREADS LIBS PARAMS, the last two as lists
 
 lassign $argv out_dir top filelist sdc threads libs params
+source [file join [file dirname [info script]] read_list.tcl]
 
 # Standard cells come first, because the first library sets the units.
 foreach lib $libs {
@@ -16,24 +17,7 @@ set_design_rules -same_polarity
 set_keep_hierarchy -all -across
 set_thread_count $threads
 
-# file list: +incdir+ lines and sources, relative to the list
-set list_dir [file dirname $filelist]
-set channel [open $filelist]
-set sources {}
-foreach line [split [read $channel] \n] {
-  set line [string trim $line]
-  if {$line eq "" || [string match //* $line]} {
-    continue
-  }
-  if {[string match +incdir+* $line]} {
-    read_rtl -include [file join $list_dir [string range $line 8 end]]
-  } elseif {[string match -* $line] || [string match +* $line]} {
-    error "file list $filelist: option not handled here: $line"
-  } else {
-    lappend sources [file join $list_dir $line]
-  }
-}
-close $channel
+set sources [read_file_list $filelist]
 
 foreach param $params {
   read_rtl -parameter $param

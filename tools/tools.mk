@@ -17,13 +17,15 @@ SIM_SEED_OPT ?= --seed
 SIM_PARAM_OPT ?= -G
 export SIM_TOP_OPT SIM_SEED_OPT SIM_PARAM_OPT
 
-# elaboration check, synthesis and equivalence
+# elaboration check and synthesis
 ELAB_CMD ?= $(TOOLS_DIR)/elab.sh
 SYNTH_CMD ?= $(TOOLS_DIR)/synth.sh
-EQ_CMD ?= eqcheck --config
 
-# place and route runs the stock flow with this binary in place of OpenROAD
-ROUTER_EXE ?= laypnr
+# layout and equivalence
+include $(TOOLS_DIR)/pnr.mk
+
+# gate-level simulation of a synthesized netlist
+GATE_SIM_CMD ?= $(TOOLS_DIR)/gate_sim.sh
 
 # open tools
 VERILATOR ?= verilator
