@@ -31,6 +31,9 @@ TB_MK := dv/tb/tb.mk
 include $(wildcard $(TB_MK) dv/unit/*/*.mk)
 include formal/formal.mk dv/coverage/coverage.mk
 
+# targets outside CI: layout, gate-level simulation and the seed regression
+include $(wildcard syn/pnr/pnr.mk syn/gate.mk dv/regress.mk)
+
 .PHONY: ci ci-summary lint elab test mutants synth pnr clean FORCE
 
 # Run a check and keep its log. The recipe never fails, so that every check
@@ -144,10 +147,6 @@ ci-summary:
 # full-size synthesis at the slow corner
 synth:
 	$(SYNTH_CMD) $(BUILD)/synth $(TOP) $(RTL_F) $(MODELS_F) syn/constraints.sdc
-
-pnr:
-	@echo "make pnr: the layout flow is not set up yet" >&2
-	@false
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,42 @@
+# Akebia-EC unit constraints for synthesis and layout (ASAP7, times in ps)
+
+set clock_period 2083
+
+# port budgets, as for the full design
+set input_delay_max 625
+set input_delay_min 50
+set output_delay_max 625
+set output_delay_min 50
+
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk_i]
+
+# A unit's ports face registers of the neighbouring units, which hang on the
+# same clock tree, so once the tree is built their delays count from the
+# clock at one register of the unit (port_reference, named by the layout's
+# clock tree hook), at each corner. Before that the clock is ideal and the
+# delays count from its edge.
+set reference_args {}
+if {[info exists ::port_reference]} {
+  set reference_args [list -reference_pin $::port_reference]
+}
+
+# every input but the clock, and every output
+set unit_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $input_delay_max -clock clk_i {*}$reference_args $unit_inputs
+set_input_delay -min $input_delay_min -clock clk_i {*}$reference_args $unit_inputs
+set_output_delay -max $output_delay_max -clock clk_i {*}$reference_args [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i {*}$reference_args [all_outputs]
+
+# A unit's rst_ni is the output of the top level's reset synchronizer, which
+# releases it on a clock edge, so it keeps the port budget of a data input and
+# its recovery and removal checks are real. Only the synchronizer's own input
+# is a false path, and it lies outside every unit.
+
+# The reset is one unbuffered net until repair after global placement builds
+# its tree, so synthesis and placement time data pins only. The clock tree
+# hook lifts this exception again.
+if {![info exists ::port_reference]} {
+  set_false_path -to [all_registers -async_pins]
+}
