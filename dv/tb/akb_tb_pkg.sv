@@ -1343,6 +1343,10 @@ package akb_tb_pkg;
 
     function void check_ctx_checker();
       if (!param_cabac) return;
+`ifdef AKB_GATE
+      akb_report::note("context memory checker: not bound, the netlist has no context memory to probe");
+      return;
+`endif
       if (akb_ctx_count::pending != 0)
         akb_report::fail($sformatf("context memory checker: %0d words entered and never left", akb_ctx_count::pending));
       if (board.walker.cabac_slices != 0 && akb_ctx_count::slices == 0)

@@ -31,12 +31,18 @@ module tb #(
     else if (ports.released < 3) ports.released <= ports.released + 1;
   end
 
+  // A synthesized netlist has no parameters left. It is the full build, so
+  // only cases with the default build parameters can run on it.
+`ifdef AKB_GATE
+  akb_ec dut (
+`else
   akb_ec #(
     .MAX_WIDTH_MBS   (MAX_WIDTH_MBS),
     .CABAC_EN        (CABAC_EN),
     .TRANSFORM_8X8_EN(TRANSFORM_8X8_EN),
     .HIGH422_EN      (HIGH422_EN)
   ) dut (
+`endif
     .clk_i             (clk),
     .rst_ni            (ports.rst_n),
     .s_axis_tdata_i    (ports.s_tdata),
@@ -95,6 +101,9 @@ module tb #(
     .irq_o             (ports.irq)
   );
 
+  // The context checker probes the context memory inside the design, which
+  // a netlist does not have.
+`ifndef AKB_GATE
   if (CABAC_EN) begin : g_ctx_check
     akb_tb_ctx_check ctx_check (
       .clk_i      (clk),
@@ -107,6 +116,7 @@ module tb #(
       .bae_o      (dut.g_cabac.u_cabac_ctx.bae_o)
     );
   end
+`endif
 
   initial begin
     akb_env env;
