@@ -157,12 +157,20 @@ module akb_cabac_bin_seq
   logic [1:0][15:0] mvd_left_q, mvd_left_d;
   logic qp_nonzero_q, qp_nonzero_d;
   logic started_q;
+  logic slice_load;
+  logic slice_held;
+  slice_kind_e slice_kind_q;
+  logic [1:0][4:0] ref_active_minus1_q;
+  logic [1:0] chroma_format_q;
+  logic transform_8x8_mode_q;
+  logic direct_8x8_inference_q;
 
   // the descriptors are read in part
   /* verilator lint_off UNUSEDSIGNAL */
   mb_desc_t desc;
   slice_ctx_t slice;
   slice_ctx_t tok_slice;
+  slice_ctx_t slice_live;
   /* verilator lint_on UNUSEDSIGNAL */
   slice_kind_e kind;
   logic pcm;
@@ -176,7 +184,6 @@ module akb_cabac_bin_seq
   logic [1:0][3:0] ref_coded;
 
   assign desc = slot_desc_i[slot_q];
-  assign slice = slice_ctx_i[ctx_q];
   assign tok_slice = slice_ctx_i[tok_i.ctx];
   assign kind = slice.kind;
   assign pcm = (desc.mb_class == CLS_I_PCM);
@@ -341,7 +348,45 @@ module akb_cabac_bin_seq
   seq_state_e after_sub;
   seq_state_e after_ref;
 
-  assign can_emit = !rec_valid_q || rec_ready_i;
+  assign can_emit   = !rec_valid_q || rec_ready_i;
+
+  // The slice fields that the macroblock needs are copied when its token is
+  // taken, so that the context select stays off the record paths. The
+  // context is held for the whole slice, so the copy cannot go stale.
+  assign slice_load = (state_q == ST_IDLE) && tok_valid_i && can_emit && (tok_i.kind == RTOK_MB);
+
+  always_ff @(posedge clk_i) begin
+    if (slice_load) begin
+      slice_kind_q <= tok_slice.kind;
+      ref_active_minus1_q[0] <= tok_slice.d0.num_ref_idx_l0_active_minus1;
+      ref_active_minus1_q[1] <= tok_slice.d0.num_ref_idx_l1_active_minus1;
+      chroma_format_q <= tok_slice.d0.chroma_format_idc;
+      transform_8x8_mode_q <= tok_slice.d0.transform_8x8_mode_flag;
+      direct_8x8_inference_q <= tok_slice.d0.direct_8x8_inference_flag;
+    end
+  end
+
+  always_comb begin
+    slice = '0;
+    slice.kind = slice_kind_q;
+    slice.d0.num_ref_idx_l0_active_minus1 = ref_active_minus1_q[0];
+    slice.d0.num_ref_idx_l1_active_minus1 = ref_active_minus1_q[1];
+    slice.d0.chroma_format_idc = chroma_format_q;
+    slice.d0.transform_8x8_mode_flag = transform_8x8_mode_q;
+    slice.d0.direct_8x8_inference_flag = direct_8x8_inference_q;
+  end
+
+  // the copy matches the context while the macroblock is under way
+  assign slice_live = slice_ctx_i[ctx_q];
+  always_comb begin
+    slice_held = slice.kind == slice_live.kind &&
+        slice.d0.num_ref_idx_l0_active_minus1 == slice_live.d0.num_ref_idx_l0_active_minus1 &&
+        slice.d0.num_ref_idx_l1_active_minus1 == slice_live.d0.num_ref_idx_l1_active_minus1 &&
+        slice.d0.chroma_format_idc == slice_live.d0.chroma_format_idc &&
+        slice.d0.transform_8x8_mode_flag == slice_live.d0.transform_8x8_mode_flag &&
+        slice.d0.direct_8x8_inference_flag == slice_live.d0.direct_8x8_inference_flag;
+  end
+
   assign start_valid_o = (state_q == ST_HEAD) && has_res && !started_q;
   assign start_slot_o = slot_q;
   assign start_ctx_o = ctx_q;
@@ -596,6 +641,7 @@ module akb_cabac_bin_seq
       a_lit_count,
       rec_valid_o && rec_o.kind == REC_LIT |-> rec_o.count != '0 && rec_o.count <= LitCountW'(LitW),
       clk_i, rst_ni)
+  `AKB_ASSERT(a_slice_copy, state_q != ST_IDLE |-> slice_held, clk_i, rst_ni)
   `AKB_ASSERT(a_no_ref0, state_q == ST_HEAD |-> desc.mb_type != P_8X8REF0 || kind != SLICE_P,
               clk_i, rst_ni)
 

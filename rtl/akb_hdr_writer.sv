@@ -48,6 +48,7 @@ module akb_hdr_writer
   // going while a slice header is written. Its token carries the fact, because
   // the slot may hold another macroblock by the time the token is loaded.
   localparam int unsigned IntakeDepth = 16;
+  localparam int unsigned IntraBlocks = 16;
 
   typedef struct packed {
     hdr_tok_t tok;
@@ -135,8 +136,11 @@ module akb_hdr_writer
   logic       [          1:0]       ref_one_bit;
   logic       [          1:0][ 3:0] ref_mask;
   logic       [          1:0][15:0] mvd_mask;
-  logic       [   FieldW-1:0]       intra_modes;
-  logic       [FieldLenW-1:0]       intra_len;
+  // the intra modes are built a cycle later from the loaded slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [   FieldW-1:0]       head_intra_modes;
+  logic       [FieldLenW-1:0]       head_intra_len;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [          5:0]       cbp_code;
 
   assign dctx  = slice_ctx_i[tok_ctx];
@@ -159,8 +163,8 @@ module akb_hdr_writer
       .ref_one_bit_o(ref_one_bit),
       .ref_mask_o   (ref_mask),
       .mvd_mask_o   (mvd_mask),
-      .intra_modes_o(intra_modes),
-      .intra_len_o  (intra_len),
+      .intra_modes_o(head_intra_modes),
+      .intra_len_o  (head_intra_len),
       .cbp_code_o   (cbp_code)
   );
 
@@ -209,6 +213,7 @@ module akb_hdr_writer
   logic          [          1:0][15:0] x_mvd_mask_q;
   logic                                x_mvd_y_q;
   logic          [          1:0]       x_sub_q;
+  logic                                x_fill_q;
   logic          [   FieldW-1:0]       x_intra_q;
   logic          [FieldLenW-1:0]       x_intra_len_q;
   logic          [          5:0]       x_cbp_code_q;
@@ -229,6 +234,10 @@ module akb_hdr_writer
   logic          [   LevelW-1:0]       mvd_value;
   logic                                single_ref;
   logic                                single_mvd;
+  logic          [   FieldW-1:0]       intra_modes;
+  logic          [FieldLenW-1:0]       intra_len;
+  logic          [          4:0]       intra_blocks;
+  logic          [          4:0]       rem_count;
   field_t                              field;
 
   logic                                pcm_valid;
@@ -253,6 +262,24 @@ module akb_hdr_writer
   assign mvd_value = xdesc.mvd[list][mvd_block][x_mvd_y_q];
   assign single_ref = (x_ref_mask_q[list] & (x_ref_mask_q[list] - 4'd1)) == '0;
   assign single_mvd = (x_mvd_mask_q[list] & (x_mvd_mask_q[list] - 16'd1)) == '0;
+
+  // prev_intra_pred_mode_flag and rem_intra_pred_mode as one field
+  always_comb begin
+    intra_modes = '0;
+    intra_blocks = xdesc.transform_8x8 ? 5'd4 : 5'd16;
+    rem_count = '0;
+    for (int i = 0; i < IntraBlocks; i++) begin
+      if (5'(i) < intra_blocks) begin
+        if (xdesc.prev_intra_pred_mode_flag[i]) begin
+          intra_modes = {intra_modes[FieldW-2:0], 1'b1};
+        end else begin
+          intra_modes = {intra_modes[FieldW-5:0], 1'b0, xdesc.rem_intra_pred_mode[i]};
+          rem_count   = rem_count + 5'd1;
+        end
+      end
+    end
+    intra_len = FieldLenW'(intra_blocks) + FieldLenW'(rem_count) * FieldLenW'(3);
+  end
 
   always_comb begin
     unique case (x_item_q)
@@ -356,9 +383,25 @@ module akb_hdr_writer
         default:   x_count_q <= skip_run;
       endcase
       x_ref_one_bit_q <= ref_one_bit;
+      x_cbp_code_q <= cbp_code;
+    end
+  end
+
+  // The intra modes are taken from the loaded slot a cycle after the load,
+  // which keeps the intake's read out of their decode. mb_type always comes
+  // first, so they are in place before IT_INTRA_MODES can be written.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_fill_q <= 1'b0;
+    end else begin
+      x_fill_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (x_fill_q) begin
       x_intra_q <= intra_modes;
       x_intra_len_q <= intra_len;
-      x_cbp_code_q <= cbp_code;
     end
   end
 
@@ -457,6 +500,8 @@ module akb_hdr_writer
       clk_i, rst_ni)
   `AKB_ASSERT(entry_coding_legal,
               x_valid_q && x_item_q == IT_ENTRY |-> x_entry_q.coding != ENT_RESERVED, clk_i, rst_ni)
+  `AKB_ASSERT(intra_after_fill, x_valid_q && x_item_q == IT_INTRA_MODES |-> !x_fill_q, clk_i,
+              rst_ni)
   `AKB_ASSERT(pcm_read_only_in_pcm, rd_en_o |-> x_valid_q && x_kind_q == HTOK_MB, clk_i, rst_ni)
   `AKB_ASSERT(one_slot_release, !(short_release && late_release_q), clk_i, rst_ni)
   `AKB_ASSERT(splice_pcm_apart, !(step && x_item_q == IT_SPLICE && pcm_release), clk_i, rst_ni)

@@ -38,9 +38,9 @@ module akb_hdr_writer_eg
 
   logic                     golomb;
   logic     [   ValueW-1:0] value;
-  logic     [   ValueW-1:0] magnitude;
-  logic     [     NumW-1:0] num_ue;
-  logic     [     NumW-1:0] num_se;
+  logic                     negative;
+  logic     [     NumW-1:0] num_base;
+  logic     [          1:0] num_add;
   logic     [   FieldW-1:0] width_mask;
   hdr_cmd_t                 num_d;
 
@@ -52,17 +52,24 @@ module akb_hdr_writer_eg
   always_comb begin
     value = fld_i.data[ValueW-1:0];
     golomb = (fld_i.kind == CMD_BITS) && (fld_coding_i == ENT_UE || fld_coding_i == ENT_SE);
-    num_ue = {1'b0, value} + NumW'(1);
+    negative = value[ValueW-1];
 
-    // se(v): codeNum + 1 is 2|v| for v > 0 and 2|v| + 1 otherwise
-    magnitude = value[ValueW-1] ? (~value + ValueW'(1)) : value;
-    num_se = {magnitude, value[ValueW-1] || (value == '0)};
+    // se(v) takes one add: codeNum + 1 is 2v for v > 0, 1 for v = 0 and
+    // 2|v| + 1 = 2(~v) + 3 for v < 0, so the negation needs no adder of its own.
+    if (fld_coding_i == ENT_SE) begin
+      num_base = {value ^ {ValueW{negative}}, 1'b0};
+      if (negative) num_add = 2'd3;
+      else num_add = {1'b0, value == '0};
+    end else begin
+      num_base = {1'b0, value};
+      num_add  = 2'd1;
+    end
 
     width_mask = ~({FieldW{1'b1}} << fld_i.len);
 
     num_d = fld_i;
     if (golomb) begin
-      num_d.data = FieldW'((fld_coding_i == ENT_SE) ? num_se : num_ue);
+      num_d.data = FieldW'(num_base + NumW'(num_add));
     end else if (fld_i.kind == CMD_BITS) begin
       num_d.data = fld_i.data & width_mask;
     end
