@@ -24,6 +24,8 @@ foreach param $params {
 }
 read_rtl -top $top {*}$sources
 read_sdc $sdc
+# Aim at 95% of the period, so the ideal-clock timing keeps some slack too.
+set_layout_estimate -figures {aim 0.95}
 synthesize
 
 # whole design
