@@ -24,6 +24,37 @@ awk -v line="$line" -v text="$new" 'NR == line { print text; next } { print }' \
 # every package of the design, in file-list order
 packages=$(grep '_pkg\.sv$' "$root/rtl/akb_ec.f" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
 
+# A mutant of a register needs the sequential proof: ID_miter.sv compares
+# the original with the mutant (renamed MODULE_gate) from reset, and PDR
+# proves the outputs equal in every reachable state.
+miter=$here/${id}_miter.sv
+if [[ -f $miter ]]; then
+  sed "s/^module $top\$/module ${top}_gate/" "$work/gate.sv" > "$work/gate_renamed.sv"
+  grep -q "^module ${top}_gate\$" "$work/gate_renamed.sv" || { echo "$id: cannot rename $top in the mutant"; exit 1; }
+  harness=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$miter" | head -n 1)
+  cat > "$work/$id.sby" << SBY
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D AKB_NO_SVA -I $root/rtl/include $packages $work/gold.sv $work/gate_renamed.sv $miter --top $harness
+prep -top $harness
+SBY
+  cd "$work"
+  sby -f -d "$work/sby" "$id.sby" > sby.log 2>&1 || true
+  if grep -q 'DONE (PASS, rc=0)' sby.log; then
+    echo "$id: equivalent"
+  else
+    tail -n 5 sby.log
+    echo "$id: not proved"
+    exit 1
+  fi
+  exit 0
+fi
+
 design() {
   cat << DESIGN
 read_slang -D AKB_NO_SVA -I $root/rtl/include $packages $work/$1.sv --top $top

@@ -31,6 +31,25 @@ selected_rows() {
   fi
 }
 
+# Sources as the checkout has them: tracked files that still exist, and new
+# files inside the folders that hold tracked ones. Build folders and the
+# temporary files that runs leave at the top are not sources, and copying
+# them would take every other build folder along.
+sources() {
+  local folders
+  if ! folders=$(cd "$root" && git ls-files -c 2> /dev/null | awk -F/ 'NF > 1 { print $1 }' | sort -u); then
+    (cd "$root" && find . -path ./.git -prune -o -path './build*' -prune -o -type f -print0)
+    return
+  fi
+  (cd "$root" && {
+    git ls-files -z -c
+    # shellcheck disable=SC2086
+    git ls-files -z -o --exclude-standard -- $folders
+  } | while IFS= read -r -d '' path; do
+    if [[ -f $path ]]; then printf '%s\0' "$path"; fi
+  done)
+}
+
 waiver_of() {
   [[ -f $waivers ]] || return 0
   awk -v id="$1" '$1 == id { $1 = ""; sub(/^ /, ""); print; exit }' "$waivers"
@@ -51,10 +70,7 @@ run_one() {
   echo "- $old"
   echo "+ $new"
 
-  # sources as the checkout has them, build folders and history left out
-  (cd "$root" && git ls-files -z -co --exclude-standard 2> /dev/null ||
-    find . -path ./.git -prune -o -path ./build -prune -o -type f -print0) |
-    tar -C "$root" --null -T - -cf - | tar -C "$work/src" -xf -
+  sources | tar -C "$root" --null --ignore-failed-read -T - -cf - | tar -C "$work/src" -xf -
 
   # The test must pass on the unchanged sources first. A build error, a
   # changed line or a wall-clock time-out is no kill, while a failure that the

@@ -85,6 +85,10 @@ TB_ERROR_CASES := error_coder_then_ingress error_kind error_framing error_unsupp
   error_all
 $(foreach c,$(TB_ERROR_CASES),$(call tb_add,$c,$c,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20))
 
+# Coder errors under heavy output backpressure, so the coder's queue is full
+# when its error word reaches the assembler
+$(call tb_add,error_level_prefix_backpressure,error_level_prefix,stream,+STAT=1 +GAP_PCT=0 +BP_PCT=90)
+
 # reduced builds
 $(call tb_add,build_narrow,build_narrow,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20)
 $(call tb_add,build_no422,build_no422,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20)
