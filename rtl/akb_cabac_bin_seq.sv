@@ -462,9 +462,11 @@ module akb_cabac_bin_seq
               state_d = ST_HEAD;
             end
             default: begin
+              // Send zero as the slice end address. The token's address is undefined until a
+              // macroblock header passes after reset, and the CABAC units never read it here.
               emit = 1'b1;
               rec_d.count = LitCountW'(1);
-              rec_d.lit[0] = marker_entry(BW_SLICE_END, tok_i.mb_addr, tok_i.abort);
+              rec_d.lit[0] = marker_entry(BW_SLICE_END, '0, tok_i.abort);
             end
           endcase
         end

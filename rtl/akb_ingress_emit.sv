@@ -104,6 +104,9 @@ module akb_ingress_emit
   logic                                               mb_pcm_q;
   logic                                               mb_slot_q;
   logic         [ MbDimW-1:0]                         mb_col_q;
+  // Tokens take the address from this reset copy, because an end token can
+  // leave before the first macroblock header after reset.
+  logic         [MbAddrW-1:0]                         mb_addr_q;
   logic         [       15:0][ 3:0]                   cover_q;
   logic         [        1:0][ 3:0]                   uses_q;
   logic         [        1:0][ 3:0]                   ref_gt0_q;
@@ -181,6 +184,7 @@ module akb_ingress_emit
       mb_pcm_q   <= 1'b0;
       mb_slot_q  <= 1'b0;
       mb_col_q   <= '0;
+      mb_addr_q  <= '0;
       cpn_q      <= 1'b0;
       quad_any_q <= 1'b0;
     end else if (adv && beat_valid_i && !beat_err_i) begin
@@ -189,6 +193,7 @@ module akb_ingress_emit
         mb_pcm_q   <= dec_i.pcm;
         mb_slot_q  <= slot_i;
         mb_col_q   <= col_i;
+        mb_addr_q  <= mb_addr_i;
         cpn_q      <= dec_i.chroma_pred_nonzero;
         quad_any_q <= 1'b0;
       end else if (cls_i == BEAT_MB_BODY && pos_i.region == REGION_LUMA) begin
@@ -314,7 +319,7 @@ module akb_ingress_emit
     hdr_tok_o         = '0;
     hdr_tok_o.ctx     = ev_ctx_q;
     hdr_tok_o.slot    = mb_slot_q;
-    hdr_tok_o.mb_addr = desc_q.mb_addr;
+    hdr_tok_o.mb_addr = mb_addr_q;
     hdr_tok_o.ps      = ev_ps_q;
     hdr_tok_o.kind    = HTOK_END;
     unique case (ev_q)
@@ -346,7 +351,7 @@ module akb_ingress_emit
     res_tok_o = '0;
     res_tok_o.ctx = ev_ctx_q;
     res_tok_o.slot = mb_slot_q;
-    res_tok_o.mb_addr = desc_q.mb_addr;
+    res_tok_o.mb_addr = mb_addr_q;
     res_tok_o.kind = RTOK_END;
     res_tok_o.skip_ctx = {
       top_avail_i && (top_i.mb_class != CLS_P_SKIP) && (top_i.mb_class != CLS_B_SKIP),
