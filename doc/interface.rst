@@ -584,6 +584,16 @@ a descriptor's tail, and 0 for parameter sets and fixed descriptor beats. The
 stream tag captured is the slice's or parameter set's, or bits ``[11:4]`` of
 the offending beat for an error in a record's first beat.
 
+Errors are captured in the order in which they are found, and that is not
+always record order. The ingress finds its errors in record order as the
+records arrive. The coder finds LEVEL_PREFIX errors in record order as well,
+but only when it codes the macroblock, and by then the ingress may have found
+an error in a later record. When both an ingress error and a coder error have
+occurred since the sticky register was last all zero, ``ERR_FIRST`` and
+``ERR_FIRST_MB`` hold the one that was found first. That is either the first
+ingress error or the first coder error of that period, and which of the two
+is not specified. Both registers always describe the same error.
+
 Output
 ------
 
@@ -864,10 +874,14 @@ Requests that meet
    * - Case
      - Outcome
    * - A counter write in the cycle the counter counts
-     - The clear applies first and the event is counted, so the counter reads
-       the number of events of that cycle. For a transfer counter the event
-       counted is the transfer of the cycle before the write, so the clear
-       keeps the transfers of that cycle and of the write's own cycle
+     - The clear applies first and the event is counted, so the counter then
+       holds the events of that cycle alone. A transfer counter counts in the
+       write's access phase the transfers whose handshake was in the cycle
+       before it. Those are what the counter holds after the clear, and the
+       transfers of the access phase itself are added in the next cycle. A
+       clear thus keeps every transfer from the cycle before the access phase
+       on. With one input beat in every cycle, for example, ``CNT_IN_BEATS``
+       reads 1 in the cycle after the write and 2 in the cycle after that
    * - A W1C write to ERR_STICKY in the cycle an error of the same code occurs
      - The bit stays set
    * - A W1C write that clears every sticky bit in the cycle another error
@@ -875,6 +889,11 @@ Requests that meet
      - ERR_FIRST captures the new error
    * - Errors from the ingress and the coder in one cycle
      - Both bits set and both are counted; ERR_FIRST takes the ingress error
+   * - An ingress error and a coder error both outstanding since ERR_STICKY
+       was last zero
+     - ERR_FIRST and ERR_FIRST_MB hold whichever was found first, either the
+       first ingress error or the first coder error since that point. Which
+       one is free
    * - A read of a counter in the cycle it counts
      - The value before the event. A transfer counter returns the value
        without the transfers of the read's cycle and of the cycle before

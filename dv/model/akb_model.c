@@ -34,6 +34,14 @@ typedef struct {
     uint32_t min_bytes;
 } stat_entry;
 
+/* First error of one source (ingress or coder) since ERR_STICKY was zero */
+typedef struct {
+    int valid;
+    uint32_t code;
+    uint32_t tag;
+    uint32_t mb;
+} error_capture;
+
 /* TotalCoeff of every 4x4 block, for nC; luma and chroma in raster order */
 typedef struct {
     uint8_t luma[16];
@@ -86,6 +94,7 @@ struct akb_model {
     uint32_t first_code;
     uint32_t first_tag;
     uint32_t first_mb;
+    error_capture first_by_source[2];
     uint64_t slices;
     uint64_t nals;
     uint64_t mbs;
@@ -175,10 +184,18 @@ static void push_stat(akb_model *m, uint64_t record, uint32_t min_bytes)
 
 static void raise_error(akb_model *m, int code, int tag, uint32_t mb_addr)
 {
+    error_capture *source = &m->first_by_source[code == AKB_ERR_LEVEL_PREFIX];
+
     if (m->sticky == 0) {
         m->first_code = (uint32_t)code;
         m->first_tag = (uint32_t)tag & 0xff;
         m->first_mb = mb_addr & 0x3ffff;
+    }
+    if (!source->valid) {
+        source->valid = 1;
+        source->code = (uint32_t)code;
+        source->tag = (uint32_t)tag & 0xff;
+        source->mb = mb_addr & 0x3ffff;
     }
     m->sticky |= 1u << code;
     m->error_count++;
@@ -1422,6 +1439,7 @@ void akb_model_reset(akb_model *m)
     m->first_code = 0;
     m->first_tag = 0;
     m->first_mb = 0;
+    memset(m->first_by_source, 0, sizeof(m->first_by_source));
     m->slices = m->nals = m->mbs = m->aborts = m->bytes = m->in_beats = m->bins = 0;
     m->cabac.longest_run = 0;
 }
@@ -1556,9 +1574,21 @@ uint32_t akb_model_err_first_mb(akb_model *m)
     return m->first_mb;
 }
 
+uint32_t akb_model_err_first_of(akb_model *m, int coder)
+{
+    const error_capture *source = &m->first_by_source[coder != 0];
+    return (source->valid ? 0x80000000u : 0) | (source->tag << 8) | source->code;
+}
+
+uint32_t akb_model_err_first_mb_of(akb_model *m, int coder)
+{
+    return m->first_by_source[coder != 0].mb;
+}
+
 void akb_model_clear_errors(akb_model *m)
 {
     m->sticky = 0;
+    memset(m->first_by_source, 0, sizeof(m->first_by_source));
 }
 
 static uint64_t *counter(akb_model *m, const char *name)

@@ -39,6 +39,13 @@ uint32_t akb_model_err_first(akb_model *m);
 uint32_t akb_model_err_first_mb(akb_model *m);
 void akb_model_clear_errors(akb_model *m);
 
+/* The first error of one source since ERR_STICKY was last zero, in the
+   ERR_FIRST and ERR_FIRST_MB layouts: the ingress (coder 0) or the CAVLC
+   coder's LEVEL_PREFIX (coder 1). The coder runs behind the ingress, so the
+   block may capture either source's first error. */
+uint32_t akb_model_err_first_of(akb_model *m, int coder);
+uint32_t akb_model_err_first_mb_of(akb_model *m, int coder);
+
 /* Counters: SLICES, NALS, MBS, ABORTS, ERRORS, BYTES, IN_BEATS, BINS, and
    LONGEST_RUN, the most bitsOutstanding reached */
 uint64_t akb_model_count(akb_model *m, const char *name);

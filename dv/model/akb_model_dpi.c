@@ -115,6 +115,30 @@ unsigned int akb_model_dpi_err_first_mb(void *handle)
     return akb_model_err_first_mb(m);
 }
 
+unsigned int akb_model_dpi_err_first_ingress(void *handle)
+{
+    akb_model *m = (akb_model *)handle;
+    return akb_model_err_first_of(m, 0);
+}
+
+unsigned int akb_model_dpi_err_first_ingress_mb(void *handle)
+{
+    akb_model *m = (akb_model *)handle;
+    return akb_model_err_first_mb_of(m, 0);
+}
+
+unsigned int akb_model_dpi_err_first_coder(void *handle)
+{
+    akb_model *m = (akb_model *)handle;
+    return akb_model_err_first_of(m, 1);
+}
+
+unsigned int akb_model_dpi_err_first_coder_mb(void *handle)
+{
+    akb_model *m = (akb_model *)handle;
+    return akb_model_err_first_mb_of(m, 1);
+}
+
 void akb_model_dpi_clear_errors(void *handle)
 {
     akb_model *m = (akb_model *)handle;

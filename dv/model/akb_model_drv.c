@@ -880,6 +880,9 @@ static void error_cases(void)
     d = mb_intra_nxn(0, 0, 0, 0, 1);
     push_mb(&s, &d, 1);
     check(akb_model_err_sticky(model) == 1u << AKB_ERR_LEVEL_PREFIX, "LEVEL_PREFIX sticky");
+    check(akb_model_err_first_of(model, 1) == akb_model_err_first(model), "LEVEL_PREFIX is the coder's first");
+    check(akb_model_err_first_mb_of(model, 1) == 1, "LEVEL_PREFIX coder address");
+    check(akb_model_err_first_of(model, 0) == 0, "no ingress error beside LEVEL_PREFIX");
     check(akb_model_nal_ready(model) == 1 && akb_model_nal_aborted(model), "LEVEL_PREFIX aborts");
     check(akb_model_nal_min_len(model) < akb_model_nal_len(model), "LEVEL_PREFIX end range");
     printf("LEVEL_PREFIX packet %d..%d bytes, MB_TYPE packet %d bytes\n", akb_model_nal_min_len(model),
@@ -898,6 +901,8 @@ static void error_cases(void)
         push_mb(&s, &d, a == 5);
     check(akb_model_nal_ready(model) == 1 && akb_model_nal_aborted(model), "KIND aborts");
     check(akb_model_err_count(model) == 1, "one error only");
+    check(akb_model_err_first_of(model, 0) == akb_model_err_first(model), "KIND is the ingress's first");
+    check(akb_model_err_first_of(model, 1) == 0, "no coder error beside KIND");
     drain(0);
 
     /* Aborted packets against the good slice */
