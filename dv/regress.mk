@@ -22,11 +22,13 @@ regress-seed%: FORCE
 
 # Failures, counts and the CABAC rate. A check is named regress/CHECK/seedN
 # in the known-failure list. The rate adds the bins and bin cycles that the
-# CABAC target tests read from CNT_BINS and CNT_BIN_CYCLES, and a passed
-# target test without its figure fails the regression.
+# CABAC target tests read from CNT_BINS and CNT_BIN_CYCLES, with input always
+# available and output ready, and a passed target test without its figure
+# fails the regression. The other stream runs with CABAC slices are added up
+# apart, because their input gaps and backpressure lower the rate.
 regress: $(addprefix regress-seed,$(REGRESS_SEEDS))
 	@echo "Regression summary"
-	@passed=0; failed=0; known=0; unexpected=0; bins=0; cycles=0; figures=0; \
+	@passed=0; failed=0; known=0; unexpected=0; bins=0; cycles=0; figures=0; all_bins=0; all_cycles=0; all_runs=0; \
 	for seed in $(REGRESS_SEEDS); do \
 	  dir=$(call regress_dir,$$seed); \
 	  for check in $(REGRESS_CHECKS); do \
@@ -52,10 +54,20 @@ regress: $(addprefix regress-seed,$(REGRESS_SEEDS))
 	      unexpected=$$((unexpected + 1)); echo "FAIL   no CABAC rate in $$log"; \
 	    fi; \
 	  done; \
+	  for test in $(filter-out $(REGRESS_CABAC_TESTS),$(REGRESS_TESTS)); do \
+	    figure=$$(sed -n 's/^TARGET .*metric=cabac_bins .* bins=\([0-9]*\) cycles=\([0-9]*\) .*/\1 \2/p' \
+	      $$dir/logs/tb/$$test.log 2>/dev/null | head -n 1); \
+	    if [ -n "$$figure" ]; then \
+	      set -- $$figure; all_bins=$$((all_bins + $$1)); all_cycles=$$((all_cycles + $$2)); all_runs=$$((all_runs + 1)); \
+	    fi; \
+	  done; \
 	done; \
 	echo "$$passed passed, $$failed failed ($$known listed as known) over seeds $(firstword $(REGRESS_SEEDS)) to $(lastword $(REGRESS_SEEDS))"; \
 	if [ $$cycles -gt 0 ]; then \
 	  awk -v b=$$bins -v c=$$cycles -v n=$$figures \
 	    'BEGIN { printf "CABAC bins per cycle: %.3f (%d bins in %d bin cycles, %d target runs)\n", b / c, b, c, n }'; \
 	else echo "CABAC bins per cycle: not measured, no target run gave a figure"; fi; \
+	if [ $$all_cycles -gt 0 ]; then \
+	  awk -v b=$$all_bins -v c=$$all_cycles -v n=$$all_runs \
+	    'BEGIN { printf "CABAC bins per cycle of the other CABAC stream runs, with their input gaps and output backpressure: %.3f (%d bins in %d bin cycles, %d runs)\n", b / c, b, c, n }'; fi; \
 	[ $$unexpected -eq 0 ]
