@@ -1,7 +1,8 @@
-// One-bin reference of ITU-T H.264 clause 9.3.4, the last 64 written bits kept
+// One-bin arithmetic coder of ITU-T H.264 clause 9.3.4, shared by the proofs and the unit testbench
 package bae_ref_pkg;
 
   import akb_pkg::*;
+  import akb_cabac_bae_pkg::*;
 
   // rangeTabLPS, ITU-T H.264 table 9-44
   localparam logic [7:0] RangeTabLps[64][4] = '{
@@ -71,134 +72,185 @@ package bae_ref_pkg;
       '{2, 2, 2, 2}
   };
 
-  localparam int unsigned HistW = 40;
-  localparam int unsigned CountW = 12;
+  // renormalization steps of one word: two bins of up to seven, or a flush of ten
+  localparam int unsigned MaxSteps = 14;
+
+  // bits of one word: a written bit and every outstanding bit at each step
+  localparam int unsigned WordLenW = OutCountW + 3;
 
   typedef struct packed {
-    logic [10:0]       low;
-    logic [8:0]        range;
-    logic              first;
-    logic [5:0]        outstanding;
-    logic [HistW-1:0]  hist;
-    logic [CountW-1:0] written;
-    logic [13:0]       log_put;      // renormalization steps of the current word:
-    logic [13:0]       log_bit;      // a written bit, or an outstanding one
-    logic [3:0]        log_count;
+    logic [10:0] low;
+    logic [8:0]  range;
+  } ref_coder_t;
+
+  // Each step is a PutBit (put set) or a new outstanding bit. The flush
+  // writes its last two bits as PutBit calls too, which gives the same bits
+  // because no bit is outstanding after the first of its three.
+  typedef struct packed {
+    logic [MaxSteps-1:0] put;
+    logic [MaxSteps-1:0] bit_value;
+    logic [3:0]          count;
+  } ref_steps_t;
+
+  typedef struct packed {
+    ref_coder_t coder;
+    ref_steps_t steps;
   } ref_state_t;
 
-  function automatic ref_state_t ref_init(ref_state_t s);
-    ref_init = s;
-    ref_init.low = '0;
-    ref_init.range = 9'd510;
-    ref_init.first = 1'b1;
-    ref_init.outstanding = '0;
-  endfunction
+  // PutBit state: the first bit of a slice or of an I_PCM restart is not written
+  typedef struct packed {
+    logic                 first;
+    logic [OutCountW-1:0] outstanding;
+  } ref_put_t;
+
+  localparam ref_coder_t RefInit = '{low: '0, range: 9'd510};
+  localparam ref_put_t RefPutInit = '{first: 1'b1, outstanding: '0};
 
   function automatic ref_state_t log_step(ref_state_t s, logic put, logic b);
     log_step = s;
-    log_step.log_put[s.log_count] = put;
-    log_step.log_bit[s.log_count] = b;
-    log_step.log_count = s.log_count + 1'b1;
+    log_step.steps.put[s.steps.count] = put;
+    log_step.steps.bit_value[s.steps.count] = b;
+    log_step.steps.count = s.steps.count + 1'b1;
   endfunction
 
-  // PutBit: the bit, then the outstanding bits as its complement
-  function automatic ref_state_t put_bit(ref_state_t s, logic b);
-    put_bit = s;
-    if (s.first) begin
-      put_bit.first = 1'b0;
-    end else begin
-      put_bit.hist = {s.hist[HistW-2:0], b};
-      put_bit.written = s.written + 1'b1;
-    end
-    put_bit.hist = (put_bit.hist << s.outstanding) | (b ? '0 : ~({HistW{1'b1}} << s.outstanding));
-    put_bit.written = put_bit.written + CountW'(s.outstanding);
-    put_bit.outstanding = '0;
-  endfunction
-
-  // RenormE; a range of 2 needs seven steps, so eight are enough
+  // RenormE; a range of 2 takes seven steps, so eight are enough
   function automatic ref_state_t renorm(ref_state_t s);
-    logic b;
     renorm = s;
     for (int i = 0; i < 8; i++) begin
-      if (renorm.range < 9'd256) begin
-        if (renorm.low >= 11'd256 && renorm.low < 11'd512) begin
-          renorm.low = renorm.low - 11'd256;
-          renorm.outstanding = renorm.outstanding + 1'b1;
-          renorm = log_step(renorm, 1'b0, 1'b0);
+      if (renorm.coder.range < 9'd256) begin
+        if (renorm.coder.low < 11'd256) begin
+          renorm = log_step(renorm, 1'b1, 1'b0);
+        end else if (renorm.coder.low >= 11'd512) begin
+          renorm.coder.low = renorm.coder.low - 11'd512;
+          renorm = log_step(renorm, 1'b1, 1'b1);
         end else begin
-          b = renorm.low >= 11'd512;
-          if (b) renorm.low = renorm.low - 11'd512;
-          renorm = put_bit(renorm, b);
-          renorm = log_step(renorm, 1'b1, b);
+          renorm.coder.low = renorm.coder.low - 11'd256;
+          renorm = log_step(renorm, 1'b0, 1'b0);
         end
-        renorm.range = renorm.range << 1;
-        renorm.low   = renorm.low << 1;
+        renorm.coder.range = renorm.coder.range << 1;
+        renorm.coder.low   = renorm.coder.low << 1;
       end
     end
   endfunction
 
   function automatic ref_state_t encode_bin(ref_state_t s, coded_bin_t bin);
     logic [8:0] lps;
-    logic b;
     encode_bin = s;
-    lps = {1'b0, bin.range_lps[s.range[7:6]]};
+    lps = {1'b0, bin.range_lps[s.coder.range[7:6]]};
     case (bin.kind)
       BIN_BYPASS: begin
         // EncodeBypass
-        encode_bin.low = {s.low[9:0], 1'b0} + (bin.value ? {2'b00, s.range} : '0);
-        if (encode_bin.low >= 11'd512 && encode_bin.low < 11'd1024) begin
-          encode_bin.low = encode_bin.low - 11'd512;
-          encode_bin.outstanding = encode_bin.outstanding + 1'b1;
-          encode_bin = log_step(encode_bin, 1'b0, 1'b0);
+        encode_bin.coder.low = {s.coder.low[9:0], 1'b0} + (bin.value ? {2'b00, s.coder.range} : '0);
+        if (encode_bin.coder.low >= 11'd1024) begin
+          encode_bin.coder.low = encode_bin.coder.low - 11'd1024;
+          encode_bin = log_step(encode_bin, 1'b1, 1'b1);
+        end else if (encode_bin.coder.low < 11'd512) begin
+          encode_bin = log_step(encode_bin, 1'b1, 1'b0);
         end else begin
-          b = encode_bin.low >= 11'd1024;
-          if (b) encode_bin.low = encode_bin.low - 11'd1024;
-          encode_bin = put_bit(encode_bin, b);
-          encode_bin = log_step(encode_bin, 1'b1, b);
+          encode_bin.coder.low = encode_bin.coder.low - 11'd512;
+          encode_bin = log_step(encode_bin, 1'b0, 1'b0);
         end
       end
       BIN_TERM: begin
-        // EncodeTerminate
-        encode_bin.range = s.range - 9'd2;
+        // EncodeTerminate, then EncodeFlush for a bin of value 1
+        encode_bin.coder.range = s.coder.range - 9'd2;
         if (bin.value) begin
-          encode_bin.low   = s.low + {2'b00, encode_bin.range};
-          encode_bin.range = 9'd2;
+          encode_bin.coder.low = s.coder.low + {2'b00, encode_bin.coder.range};
+          encode_bin.coder.range = 9'd2;
+          encode_bin = renorm(encode_bin);
+          encode_bin = log_step(encode_bin, 1'b1, encode_bin.coder.low[9]);
+          encode_bin = log_step(encode_bin, 1'b1, encode_bin.coder.low[8]);
+          encode_bin = log_step(encode_bin, 1'b1, 1'b1);
+        end else begin
+          encode_bin = renorm(encode_bin);
         end
       end
       default: begin
         // EncodeDecision
-        encode_bin.range = s.range - lps;
+        encode_bin.coder.range = s.coder.range - lps;
         if (bin.value != bin.mps) begin
-          encode_bin.low   = s.low + {2'b00, encode_bin.range};
-          encode_bin.range = lps;
+          encode_bin.coder.low   = s.coder.low + {2'b00, encode_bin.coder.range};
+          encode_bin.coder.range = lps;
         end
+        encode_bin = renorm(encode_bin);
       end
     endcase
-    encode_bin = renorm(encode_bin);
+  endfunction
 
-    // EncodeFlush after a terminate bin of value 1
-    if (bin.kind == BIN_TERM && bin.value) begin
-      encode_bin = put_bit(encode_bin, encode_bin.low[9]);
-      encode_bin = log_step(encode_bin, 1'b1, encode_bin.low[9]);
-      encode_bin.hist = {encode_bin.hist[HistW-3:0], encode_bin.low[8], 1'b1};
-      encode_bin.written = encode_bin.written + 2'd2;
-      encode_bin = log_step(encode_bin, 1'b1, encode_bin.low[8]);
-      encode_bin = log_step(encode_bin, 1'b1, 1'b1);
+  // one word: its bins, or the initialization that a slice start, I_PCM or slice end implies
+  function automatic ref_state_t encode_word(ref_coder_t coder, bae_word_t word);
+    encode_word = '0;
+    encode_word.coder = coder;
+    case (word.kind)
+      BW_BINS: begin
+        encode_word = encode_bin(encode_word, word.lane[0]);
+        if (word.count == 2'd2) encode_word = encode_bin(encode_word, word.lane[1]);
+      end
+      BW_MB_END: begin
+      end
+      default: encode_word.coder = RefInit;
+    endcase
+  endfunction
+
+  // PutBit state after the steps of one word
+  function automatic ref_put_t put_steps(ref_put_t s, ref_steps_t steps);
+    put_steps = s;
+    for (int i = 0; i < int'(MaxSteps); i++) begin
+      if (4'(i) < steps.count) begin
+        if (steps.put[i]) begin
+          put_steps.first = 1'b0;
+          put_steps.outstanding = '0;
+        end else begin
+          put_steps.outstanding = put_steps.outstanding + 1'b1;
+        end
+      end
     end
   endfunction
 
-  // PutBit over a logged word, from the coder's first-bit flag and outstanding count
-  function automatic ref_state_t replay(logic first, logic [5:0] outstanding, logic [13:0] put,
-                                        logic [13:0] bit_value, logic [3:0] count);
-    replay = '0;
-    replay.first = first;
-    replay.outstanding = outstanding;
-    for (int i = 0; i < 14; i++) begin
-      if (4'(i) < count) begin
-        if (put[i]) replay = put_bit(replay, bit_value[i]);
-        else replay.outstanding = replay.outstanding + 1'b1;
+  // Bits that PutBit writes over the steps of one word. Each PutBit writes
+  // its bit, unless it is the first of a slice, then every outstanding bit as
+  // the complement. We keep the first PutBit of the word apart (head and run),
+  // because its run carries the bits left outstanding by earlier words; every
+  // later one writes at most 13 bits, which go to the tail (oldest first).
+  typedef struct packed {
+    logic                head;
+    logic                head_bit;
+    logic [WordLenW-1:0] run_len;
+    logic [MaxSteps-1:0] tail;
+    logic [3:0]          tail_len;
+  } ref_bits_t;
+
+  function automatic ref_bits_t word_bits(ref_put_t s, ref_steps_t steps);
+    logic [WordLenW-1:0] run;
+    logic seen;
+    word_bits = '0;
+    run = WordLenW'(s.outstanding);
+    seen = 1'b0;
+    for (int i = 0; i < int'(MaxSteps); i++) begin
+      if (4'(i) < steps.count) begin
+        if (steps.put[i] && !seen) begin
+          word_bits.head = !s.first;
+          word_bits.head_bit = steps.bit_value[i];
+          word_bits.run_len = run;
+          seen = 1'b1;
+          run = '0;
+        end else if (steps.put[i]) begin
+          word_bits.tail = {word_bits.tail[MaxSteps-2:0], steps.bit_value[i]};
+          for (int j = 0; j < int'(MaxSteps); j++) begin
+            if (WordLenW'(j) < run)
+              word_bits.tail = {word_bits.tail[MaxSteps-2:0], !steps.bit_value[i]};
+          end
+          word_bits.tail_len = word_bits.tail_len + 4'd1 + 4'(run);
+          run = '0;
+        end else begin
+          run = run + 1'b1;
+        end
       end
     end
+  endfunction
+
+  function automatic logic [WordLenW-1:0] bits_len(ref_bits_t bits);
+    bits_len = WordLenW'(bits.head) + bits.run_len + WordLenW'(bits.tail_len);
   endfunction
 
 endpackage

@@ -21,15 +21,18 @@ insert_cover: smtbmc yices
 align_cover: smtbmc yices
 
 [script]
-insert: read_slang -DAKB_NO_SVA -I include akb_pkg.sv akb_ep.sv ep_insert_fv.sv --top ep_insert_fv
-insert_cover: read_slang -DAKB_NO_SVA -I include akb_pkg.sv akb_ep.sv ep_insert_fv.sv --top ep_insert_fv
-align: read_slang -DAKB_NO_SVA -I include akb_pkg.sv akb_ep.sv ep_align_fv.sv --top ep_align_fv
-align_cover: read_slang -DAKB_NO_SVA -I include akb_pkg.sv akb_ep.sv ep_align_fv.sv --top ep_align_fv
-prep
+insert: read_slang -DAKB_NO_SVA -I include akb_pkg.sv akb_ep.sv ep_fv.sv ep_insert_check.sv ep_insert_bind.sv --top ep_fv
+insert_cover: read_slang -DAKB_NO_SVA -I include akb_pkg.sv akb_ep.sv ep_fv.sv ep_insert_check.sv ep_insert_bind.sv --top ep_fv
+align: read_slang -DAKB_NO_SVA -I include akb_pkg.sv akb_ep.sv ep_fv.sv ep_align_check.sv ep_align_bind.sv --top ep_fv
+align_cover: read_slang -DAKB_NO_SVA -I include akb_pkg.sv akb_ep.sv ep_fv.sv ep_align_check.sv ep_align_bind.sv --top ep_fv
+prep -flatten
 
 [files]
 include/akb_assert.svh ../../rtl/include/akb_assert.svh
 ../../rtl/akb_pkg.sv
 ../../rtl/akb_ep.sv
-ep_insert_fv.sv
-ep_align_fv.sv
+ep_fv.sv
+ep_insert_check.sv
+ep_insert_bind.sv
+ep_align_check.sv
+ep_align_bind.sv

@@ -17,8 +17,8 @@ cd "$build" || exit 1
 
 case "$mode" in
   sim)
-    if [ -z "${SIM_CMD:-}" ]; then
-      echo "run.sh: SIM_CMD is not set" >&2
+    if [ -z "${SIM_CMD:-}" ] || [ -z "${SIM_TOP_OPT:-}" ]; then
+      echo "run.sh: SIM_CMD or SIM_TOP_OPT is not set" >&2
       exit 2
     fi
     ;;
@@ -35,7 +35,7 @@ esac
 for seed in $seeds; do
   log=seed$seed.log
   if [ "$mode" = sim ]; then
-    $SIM_CMD -F "$here/bae.f" --top-module tb_cabac_bae "+seed=$seed" $limit > "$log" 2>&1
+    $SIM_CMD -F "$here/bae.f" "$SIM_TOP_OPT" tb_cabac_bae "+seed=$seed" $limit > "$log" 2>&1
   else
     ./obj/Vtb_cabac_bae "+seed=$seed" $limit > "$log" 2>&1
   fi

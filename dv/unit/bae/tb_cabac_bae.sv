@@ -1,74 +1,10 @@
-// Unit testbench of the CABAC arithmetic coder against a one-bin model of ITU-T H.264 clause 9.3.4
+// Unit testbench of the CABAC arithmetic coder against the one-bin coder of ITU-T H.264 clause 9.3.4
 module tb_cabac_bae;
   import akb_pkg::*;
-
-  // rangeTabLPS, ITU-T H.264 table 9-44
-  localparam logic [7:0] RangeTabLps[64][4] = '{
-      '{128, 176, 208, 240},
-      '{128, 167, 197, 227},
-      '{128, 158, 187, 216},
-      '{123, 150, 178, 205},
-      '{116, 142, 169, 195},
-      '{111, 135, 160, 185},
-      '{105, 128, 152, 175},
-      '{100, 122, 144, 166},
-      '{95, 116, 137, 158},
-      '{90, 110, 130, 150},
-      '{85, 104, 123, 142},
-      '{81, 99, 117, 135},
-      '{77, 94, 111, 128},
-      '{73, 89, 105, 122},
-      '{69, 85, 100, 116},
-      '{66, 80, 95, 110},
-      '{62, 76, 90, 104},
-      '{59, 72, 86, 99},
-      '{56, 69, 81, 94},
-      '{53, 65, 77, 89},
-      '{51, 62, 73, 85},
-      '{48, 59, 69, 80},
-      '{46, 56, 66, 76},
-      '{43, 53, 63, 72},
-      '{41, 50, 59, 69},
-      '{39, 48, 56, 65},
-      '{37, 45, 54, 62},
-      '{35, 43, 51, 59},
-      '{33, 41, 48, 56},
-      '{32, 39, 46, 53},
-      '{30, 37, 43, 50},
-      '{29, 35, 41, 48},
-      '{27, 33, 39, 45},
-      '{26, 31, 37, 43},
-      '{24, 30, 35, 41},
-      '{23, 28, 33, 39},
-      '{22, 27, 32, 37},
-      '{21, 26, 30, 35},
-      '{20, 24, 29, 33},
-      '{19, 23, 27, 31},
-      '{18, 22, 26, 30},
-      '{17, 21, 25, 28},
-      '{16, 20, 23, 27},
-      '{15, 19, 22, 25},
-      '{14, 18, 21, 24},
-      '{14, 17, 20, 23},
-      '{13, 16, 19, 22},
-      '{12, 15, 18, 21},
-      '{12, 14, 17, 20},
-      '{11, 14, 16, 19},
-      '{11, 13, 15, 18},
-      '{10, 12, 15, 17},
-      '{10, 12, 14, 16},
-      '{9, 11, 13, 15},
-      '{9, 11, 12, 14},
-      '{8, 10, 12, 14},
-      '{8, 9, 11, 13},
-      '{7, 9, 11, 12},
-      '{7, 9, 10, 12},
-      '{7, 8, 10, 11},
-      '{6, 8, 9, 11},
-      '{6, 7, 9, 10},
-      '{6, 7, 8, 9},
-      '{2, 2, 2, 2}
-  };
+  import bae_ref_pkg::RangeTabLps;
+  import bae_ref_pkg::RefInit;
+  import bae_ref_pkg::ref_coder_t;
+  import bae_ref_pkg::ref_state_t;
 
   logic      clk = 1'b0;
   logic      rst_n = 1'b0;
@@ -95,10 +31,12 @@ module tb_cabac_bae;
   );
 
   // ---------------------------------------------------------------------------
-  // Reference coder, one bin at a time as clause 9.3.4 writes it
+  // Reference coder, one bin at a time
   // ---------------------------------------------------------------------------
-  int unsigned ref_low;
-  int unsigned ref_range;
+  // bae_ref_pkg codes each bin and logs its renormalization steps, and PutBit
+  // writes them out here. The expected bits go to a queue because the long
+  // run phase outgrows any fixed history.
+  ref_coder_t  ref_coder;
   bit          ref_first;
   longint      ref_out;
   longint      ref_written;
@@ -110,8 +48,7 @@ module tb_cabac_bae;
   longint      exp_marker_pos[$];
 
   function automatic void ref_init();
-    ref_low   = 0;
-    ref_range = 510;
+    ref_coder = RefInit;
     ref_first = 1'b1;
     ref_out   = 0;
   endfunction
@@ -130,66 +67,22 @@ module tb_cabac_bae;
     end
   endfunction
 
-  function automatic void renorm();
-    while (ref_range < 256) begin
-      if (ref_low < 256) begin
-        put_bit(1'b0);
-      end else if (ref_low >= 512) begin
-        ref_low -= 512;
-        put_bit(1'b1);
+  function automatic void encode_bin(coded_bin_t bin);
+    ref_state_t s;
+    ref_bins++;
+    s = '0;
+    s.coder = ref_coder;
+    s = bae_ref_pkg::encode_bin(s, bin);
+    ref_coder = s.coder;
+    for (int i = 0; i < int'(s.steps.count); i++) begin
+      if (s.steps.put[i]) begin
+        put_bit(s.steps.bit_value[i]);
       end else begin
-        ref_low -= 256;
         ref_out++;
         if (ref_out > ref_max_out) ref_max_out = ref_out;
       end
-      ref_range <<= 1;
-      ref_low <<= 1;
     end
-  endfunction
-
-  function automatic void encode_bin(coded_bin_t bin);
-    int unsigned lps;
-    ref_bins++;
-    case (bin.kind)
-      BIN_REGULAR: begin
-        lps = bin.range_lps[(ref_range>>6)&3];
-        ref_range -= lps;
-        if (bin.value != bin.mps) begin
-          ref_low += ref_range;
-          ref_range = lps;
-        end
-        renorm();
-      end
-      BIN_BYPASS: begin
-        ref_low <<= 1;
-        if (bin.value) ref_low += ref_range;
-        if (ref_low >= 1024) begin
-          put_bit(1'b1);
-          ref_low -= 1024;
-        end else if (ref_low < 512) begin
-          put_bit(1'b0);
-        end else begin
-          ref_low -= 512;
-          ref_out++;
-          if (ref_out > ref_max_out) ref_max_out = ref_out;
-        end
-      end
-      default: begin
-        ref_range -= 2;
-        if (bin.value) begin
-          ref_low += ref_range;
-          ref_range = 2;
-          renorm();
-          put_bit(ref_low[9]);
-          exp_bits.push_back(ref_low[8]);
-          exp_bits.push_back(1'b1);
-          ref_written += 2;
-        end else begin
-          renorm();
-        end
-      end
-    endcase
-    if (ref_low >= 1024) $fatal(1, "reference: codILow %0d out of range", ref_low);
+    if (ref_coder.low >= 1024) $fatal(1, "reference: codILow %0d out of range", ref_coder.low);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -274,7 +167,7 @@ module tb_cabac_bae;
   // of them adds an outstanding bit. We reach that value with a short search
   // over bypass bins, then repeat it.
   function automatic int unsigned bypass_low(int unsigned low, bit v);
-    int unsigned y = 2 * low + (v ? ref_range : 0);
+    int unsigned y = 2 * low + (v ? int'(ref_coder.range) : 0);
     if (y >= 1024) return y - 1024;
     if (y >= 512) return y - 512;
     return y;
@@ -294,14 +187,14 @@ module tb_cabac_bae;
   endfunction
 
   function automatic void outstanding_run(int count);
-    int          prev                     [1024];
-    bit          prev_v                   [1024];
-    int unsigned queue                    [   $];
-    int unsigned target = 512 - ref_range;
-    bit          path                     [   $];
+    int          prev                                 [1024];
+    bit          prev_v                               [1024];
+    int unsigned queue                                [   $];
+    int unsigned target = 512 - int'(ref_coder.range);
+    bit          path                                 [   $];
     for (int i = 0; i < 1024; i++) prev[i] = -1;
-    prev[ref_low] = int'(ref_low);
-    queue.push_back(ref_low);
+    prev[ref_coder.low] = int'(ref_coder.low);
+    queue.push_back(ref_coder.low);
     while (queue.size() != 0 && prev[target] < 0) begin
       int unsigned low = queue.pop_front();
       for (int v = 0; v < 2; v++) begin
@@ -314,7 +207,7 @@ module tb_cabac_bae;
       end
     end
     if (prev[target] < 0) $fatal(1, "no bypass path to codILow %0d", target);
-    for (int unsigned node = target; node != ref_low; node = prev[node]) begin
+    for (int unsigned node = target; node != ref_coder.low; node = prev[node]) begin
       path.push_front(prev_v[node]);
     end
     for (int i = 0; i < count; i++) path.push_back(1'b1);
@@ -341,6 +234,14 @@ module tb_cabac_bae;
       if (long_run && m == 0) begin
         outstanding_run(6000);
         random_bins(3);
+      end
+
+      // Runs of about one to three output words end with a random tail, so
+      // that the last part of a run and the bits after it often straddle a
+      // 64-bit chunk.
+      if ($urandom_range(3) == 0) begin
+        outstanding_run($urandom_range(40, 200));
+        random_bins($urandom_range(1, 3));
       end
       if ($urandom_range(9) == 0) begin
         // I_PCM: mb_type ends with the terminate bin of value 1

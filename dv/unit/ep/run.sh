@@ -17,11 +17,11 @@ cd "$build" || exit 1
 
 case "$mode" in
   sim)
-    if [ -z "${SIM_CMD:-}" ]; then
-      echo "run.sh: SIM_CMD is not set" >&2
+    if [ -z "${SIM_CMD:-}" ] || [ -z "${SIM_TOP_OPT:-}" ]; then
+      echo "run.sh: SIM_CMD or SIM_TOP_OPT is not set" >&2
       exit 2
     fi
-    $SIM_CMD -F "$here/ep.f" --top-module tb_akb_ep "+seed=$seed" $limit > sim.log 2>&1
+    $SIM_CMD -F "$here/ep.f" "$SIM_TOP_OPT" tb_akb_ep "+seed=$seed" $limit > sim.log 2>&1
     status=$?
     ;;
   verilator)
