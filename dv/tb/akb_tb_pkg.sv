@@ -36,6 +36,9 @@ package akb_tb_pkg;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam logic [31:0] StickyMask   = 32'h0000_3FFE;
 
+  // Edges from the edge that takes a transfer to the edge that counts it
+  localparam int TransferLag = 1;
+
   // Run options from plusargs
   class akb_cfg;
     string       case_path = "";
@@ -1093,7 +1096,6 @@ package akb_tb_pkg;
     bit           sticky_collided;
 
     // collision test state by counter: input beats, output beats, bytes
-    int           lag[3];
     longint       clear_edge[3];
     bit           collided[3];
 
@@ -1195,6 +1197,7 @@ package akb_tb_pkg;
       logic [31:0] sticky;
       logic [31:0] first;
       logic [31:0] first_mb;
+      logic [31:0] coder;
       apb.locked = 1;
       apb.access(RegErrSticky, 0, '0, '0, 1);
       sticky = apb.rdata;
@@ -1208,6 +1211,12 @@ package akb_tb_pkg;
       $display("TB ERRORS model: ERR_STICKY %08x, first code %0d tag %0d macroblock %0d (valid %0d)",
                akb_model_dpi_err_sticky(board.model), first[3:0], first[15:8],
                akb_model_dpi_err_first_mb(board.model), first[31]);
+      first = akb_model_dpi_err_first_ingress(board.model);
+      coder = akb_model_dpi_err_first_coder(board.model);
+      $display("TB ERRORS model, first ingress error: code %0d tag %0d macroblock %0d (valid %0d)", first[3:0],
+               first[15:8], akb_model_dpi_err_first_ingress_mb(board.model), first[31]);
+      $display("TB ERRORS model, first coder error: code %0d tag %0d macroblock %0d (valid %0d)", coder[3:0],
+               coder[15:8], akb_model_dpi_err_first_coder_mb(board.model), coder[31]);
     endtask
 
     function bit work_pending();
@@ -1263,15 +1272,11 @@ package akb_tb_pkg;
     // Registers against the model and the testbench counts
     task check_counters(string what);
       logic [31:0] sticky;
-      logic [31:0] first;
       apb.expect_read(RegCntNals, board.model_count("NALS") - board.base_nals, '1, {what, " CNT_NALS"});
       apb.expect_read(RegCntSlices, board.model_count("SLICES") - board.base_slices, '1, {what, " CNT_SLICES"});
       apb.expect_read(RegCntMbs, board.model_count("MBS") - board.base_mbs, '1, {what, " CNT_MBS"});
       apb.expect_read(RegCntAborts, board.model_count("ABORTS") - board.base_aborts, '1, {what, " CNT_ABORTS"});
-      // An abort leaves the bins already in flight to the design, so CNT_BINS
-      // is compared with the model only where nothing was aborted.
-      if (board.walker.cabac_slices != 0 && board.model_count("ABORTS") == board.base_aborts && board.reset_count == 0)
-        apb.expect_read(RegCntBins, board.model_count("BINS") - board.base_bins, '1, {what, " CNT_BINS"});
+      if (board.walker.cabac_slices != 0) check_bins(what);
       if (board.walker.cabac_slices == 0) begin
         apb.expect_read(RegCntBins, 32'd0, '1, {what, " CNT_BINS"});
         apb.expect_read(RegCntBinCycles, 32'd0, '1, {what, " CNT_BIN_CYCLES"});
@@ -1282,15 +1287,67 @@ package akb_tb_pkg;
       apb.expect_read(RegCntBytes, board.out_bytes, '1, {what, " CNT_BYTES"});
       apb.expect_read(RegCntErrors, akb_model_dpi_err_count(board.model), '1, {what, " CNT_ERRORS"});
       sticky = akb_model_dpi_err_sticky(board.model);
-      first = akb_model_dpi_err_first(board.model);
       apb.expect_read(RegErrSticky, sticky, StickyMask, {what, " ERR_STICKY"});
-      // code and tag are compared only while the valid bit is set
-      apb.expect_read(RegErrFirst, first, first[31] ? 32'h8000_FF0F : 32'h8000_0000, {what, " ERR_FIRST"});
-      if (first[31]) apb.expect_read(RegErrFirstMb, akb_model_dpi_err_first_mb(board.model), 32'h0003_FFFF, {what, " ERR_FIRST_MB"});
+      check_err_first(what);
       cov.sample_errors(sticky);
       if (board.packets_checked - board.base_packets != board.model_count("NALS") - board.base_nals && board.reset_count == 0)
         akb_report::fail($sformatf("%s: %0d packets seen, the model counts %0d", what,
                                    board.packets_checked - board.base_packets, board.model_count("NALS") - board.base_nals));
+    endtask
+
+    // An abort leaves the bins already in flight to the design, so CNT_BINS
+    // is compared with the model only where nothing was aborted.
+    task check_bins(string what);
+      logic [31:0] bin_count;
+      logic [31:0] cycles;
+      longint expected = board.model_count("BINS") - board.base_bins;
+      apb.read(RegCntBins, bin_count);
+      apb.read(RegCntBinCycles, cycles);
+      if (board.model_count("ABORTS") == board.base_aborts && board.reset_count == 0 && bin_count != expected[31:0])
+        akb_report::fail($sformatf("%s CNT_BINS: register %03x reads %08x, expected %08x", what, RegCntBins, bin_count,
+                                   expected[31:0]));
+      if ((bin_count == 0) != (cycles == 0))
+        akb_report::fail($sformatf("%s: CNT_BINS %0d with CNT_BIN_CYCLES %0d", what, bin_count, cycles));
+      if (cfg.test == "stream" && cycles != 0)
+        $display("TARGET case=%s metric=cabac_bins slices=%0d bins=%0d cycles=%0d bins_per_cycle=%0.3f",
+                 cfg.case_name, board.walker.cabac_slices, bin_count, cycles, real'(bin_count) / real'(cycles));
+    endtask
+
+    // ERR_FIRST and ERR_FIRST_MB. The coder finds LEVEL_PREFIX behind the
+    // ingress, so when both sources have erred since ERR_STICKY was zero the
+    // block holds the first error of either one, and the address must belong
+    // to the same error.
+    task check_err_first(string what);
+      logic [31:0] first = akb_model_dpi_err_first(board.model);
+      logic [31:0] ingress = akb_model_dpi_err_first_ingress(board.model);
+      logic [31:0] coder = akb_model_dpi_err_first_coder(board.model);
+      logic [31:0] value;
+      logic [31:0] address;
+      logic [31:0] mask = 32'h8000_FF0F;
+
+      if (!(ingress[31] && coder[31])) begin
+        // code and tag are compared only while the valid bit is set
+        apb.expect_read(RegErrFirst, first, first[31] ? mask : 32'h8000_0000, {what, " ERR_FIRST"});
+        if (first[31])
+          apb.expect_read(RegErrFirstMb, akb_model_dpi_err_first_mb(board.model), 32'h0003_FFFF,
+                          {what, " ERR_FIRST_MB"});
+        return;
+      end
+
+      apb.read(RegErrFirst, value);
+      apb.read(RegErrFirstMb, address);
+      if ((value & mask) == (ingress & mask)) begin
+        if (address[17:0] != akb_model_dpi_err_first_ingress_mb(board.model))
+          akb_report::fail($sformatf("%s ERR_FIRST_MB: reads %0d with the ingress error %08x, expected %0d", what,
+                                     address[17:0], value, akb_model_dpi_err_first_ingress_mb(board.model)));
+      end else if ((value & mask) == (coder & mask)) begin
+        if (address[17:0] != akb_model_dpi_err_first_coder_mb(board.model))
+          akb_report::fail($sformatf("%s ERR_FIRST_MB: reads %0d with the coder error %08x, expected %0d", what,
+                                     address[17:0], value, akb_model_dpi_err_first_coder_mb(board.model)));
+      end else begin
+        akb_report::fail($sformatf("%s ERR_FIRST: reads %08x, expected ingress %08x or coder %08x", what, value,
+                                   ingress, coder));
+      end
     endtask
 
     task check_idle_and_irq(string what);
@@ -1486,8 +1543,9 @@ package akb_tb_pkg;
     endtask
 
     // Counter clear and read while the counter counts. Events are weighted
-    // (bytes for CNT_BYTES) and logged by edge; the lag from handshake to
-    // count is found from a read and must then explain the clear as well.
+    // (bytes for CNT_BYTES) and logged by the edge that takes them. A read
+    // completing on edge R holds the events taken before edge R - TransferLag,
+    // and a clear completing on edge W keeps the events from edge W - TransferLag on.
     task test_collide();
       setup_block();
       source.gap_pct = 0;
@@ -1507,10 +1565,10 @@ package akb_tb_pkg;
       wait_drained();
       for (int kind = 0; kind < 3; kind++) begin
         logic [11:0] addr = (kind == 0) ? RegCntInBeats : (kind == 1) ? RegCntOutBeats : RegCntBytes;
-        longint expected = (lag[kind] < 0) ? -1 : events_total(kind) - events_before(kind, clear_edge[kind] - lag[kind]);
+        longint expected = events_total(kind) - events_before(kind, clear_edge[kind] - TransferLag);
         logic [31:0] value;
         apb.read(addr, value);
-        if (expected >= 0 && value != expected)
+        if (value != expected[31:0])
           akb_report::fail($sformatf("counter %03x cleared at edge %0d (event counted on that edge %0d) reads %0d, expected %0d",
                                      addr, clear_edge[kind], collided[kind], value, expected));
       end
@@ -1519,23 +1577,17 @@ package akb_tb_pkg;
 
     task collide_counter(logic [11:0] addr, string name, int kind);
       logic [31:0] value;
-      lag[kind] = -1;
+      longint expected;
+      longint kept_from = (clear_edge[kind] > 0) ? events_before(kind, clear_edge[kind] - TransferLag) : 0;
+
       apb.read(addr, value);
-      for (int l = 0; l < 4; l++) begin
-        longint since_clear = (clear_edge[kind] > 0) ? events_before(kind, clear_edge[kind] - l) : 0;
-        if (events_before(kind, apb.access_cycle - l) - since_clear == value) begin
-          lag[kind] = l;
-          break;
-        end
-      end
-      if (lag[kind] < 0) begin
-        akb_report::fail($sformatf("%s read %0d at edge %0d fits no lag of 0 to 3 edges", name, value, apb.access_cycle));
-        return;
-      end
-      akb_report::note($sformatf("%s counts %0d edges after the handshake", name, lag[kind]));
+      expected = events_before(kind, apb.access_cycle - TransferLag) - kept_from;
+      if (value != expected[31:0])
+        akb_report::fail($sformatf("%s read at edge %0d while counting gives %0d, expected %0d", name, apb.access_cycle,
+                                   value, expected));
       apb.write(addr, 32'h0);
       clear_edge[kind] = apb.access_cycle;
-      collided[kind] = events_on(kind, clear_edge[kind] - lag[kind]);
+      collided[kind] = events_on(kind, clear_edge[kind] - TransferLag);
       akb_report::note($sformatf("%s cleared on edge %0d, event counted on that edge %0d", name, clear_edge[kind], collided[kind]));
       counter_collided |= collided[kind];
       cov.sample_traffic(0, 0, collided[kind], 0);
@@ -1740,16 +1792,19 @@ package akb_tb_pkg;
 
     // Rate measurements at the input, with the input always valid and the
     // output always ready. "all" averages every macroblock over the middle
-    // half of the case; "skip" and "one_beat" average the spacing of two
-    // neighbouring macroblocks of that kind, so other macroblocks of the case
-    // do not count.
+    // half of the case. "skip" and "one_beat" average the spacing within runs
+    // of macroblocks of that kind, each run inside one slice.
     task test_targets();
       string metric = "all";
       longint cycles = 0;
       int count = 0;
       int total;
+      int warmup = 64;
+      int run_length = 0;
+      longint worst_gap = 0;
       real per_mb;
       void'($value$plusargs("METRIC=%s", metric));
+      void'($value$plusargs("WARMUP=%d", warmup));
       cfg.stat_en = 0;
       source.gap_pct = 0;
       sink.bp_pct = 0;
@@ -1761,20 +1816,33 @@ package akb_tb_pkg;
       end
 
       total = board.walker.mb_header_cycles.size();
-      // A macroblock rate is sustained within a slice, so a pair whose second
-      // macroblock opens a slice (and so follows a descriptor) is not taken.
-      for (int k = total / 4; k < (3 * total) / 4; k++) begin
-        bit take;
-        case (metric)
-          "skip": take = board.walker.mb_skipped[k] && board.walker.mb_skipped[k+1];
-          "one_beat": take = board.walker.mb_one_beat[k] && !board.walker.mb_skipped[k] &&
-                             board.walker.mb_one_beat[k+1] && !board.walker.mb_skipped[k+1];
-          default: take = 1;
-        endcase
-        if (metric != "all" && board.walker.mb_slice_first[k+1]) take = 0;
-        if (take) begin
+      if (metric == "all") begin
+        for (int k = total / 4; k < (3 * total) / 4; k++) begin
           cycles += board.walker.mb_header_cycles[k+1] - board.walker.mb_header_cycles[k];
           count++;
+        end
+      end else begin
+        // The first WARMUP macroblocks of a run are not counted. While they
+        // enter, the block can still be writing the slice header, closing the
+        // previous slice or coding the macroblocks before the run, and its
+        // queues keep taking them meanwhile, so that earlier work shows up as
+        // gaps among them.
+        for (int k = 0; k < total; k++) begin
+          bit of_kind;
+          longint gap;
+          case (metric)
+            "skip": of_kind = board.walker.mb_skipped[k];
+            default: of_kind = board.walker.mb_one_beat[k] && !board.walker.mb_skipped[k];
+          endcase
+          if (!of_kind) run_length = 0;
+          else if (board.walker.mb_slice_first[k]) run_length = 1;
+          else run_length++;
+          if (run_length > warmup && run_length > 1) begin
+            gap = board.walker.mb_header_cycles[k] - board.walker.mb_header_cycles[k-1];
+            cycles += gap;
+            count++;
+            if (gap > worst_gap) worst_gap = gap;
+          end
         end
       end
       if (count < 8) begin
@@ -1782,11 +1850,19 @@ package akb_tb_pkg;
         return;
       end
       per_mb = real'(cycles) / real'(count);
-      $display("TARGET case=%s metric=%s mbs=%0d cycles_per_mb=%0.2f limit=%0d", cfg.case_name, metric, count, per_mb, cfg.limit);
+      if (metric == "all")
+        $display("TARGET case=%s metric=%s mbs=%0d cycles_per_mb=%0.2f limit=%0d", cfg.case_name, metric, count, per_mb,
+                 cfg.limit);
+      else
+        $display("TARGET case=%s metric=%s mbs=%0d cycles_per_mb=%0.2f worst_gap=%0d warmup=%0d limit=%0d", cfg.case_name,
+                 metric, count, per_mb, worst_gap, warmup, cfg.limit);
       finish_stream();
       if (cfg.limit > 0 && per_mb > cfg.limit)
         akb_report::fail($sformatf("target missed: %0.2f cycles per macroblock (%s) for case %s, limit %0d",
                                    per_mb, metric, cfg.case_name, cfg.limit));
+      if (metric != "all" && cfg.limit > 0 && worst_gap > cfg.limit)
+        akb_report::fail($sformatf("target missed: a %s macroblock took %0d cycles inside a run for case %s, limit %0d",
+                                   metric, worst_gap, cfg.case_name, cfg.limit));
     endtask
 
     // CABAC rate from CNT_BINS over CNT_BIN_CYCLES, with the input always

@@ -107,10 +107,10 @@ $(call tb_add,first_cycle,mix_420_8bit,first_cycle,+STAT=0)
 # measured targets
 $(call tb_add,target_worst_main,worst_main,targets,+LIMIT=240)
 $(call tb_add,target_worst_high,worst_high,targets,+LIMIT=240)
-$(call tb_add,target_header_mb,one_beat_direct,targets,+LIMIT=2 +METRIC=one_beat)
-$(call tb_add,target_skip_run,skip_heavy,targets,+LIMIT=2 +METRIC=skip)
+$(call tb_add,target_header_mb,header_runs,targets,+LIMIT=2 +METRIC=one_beat +WARMUP=64)
+$(call tb_add,target_skip_run,skip_runs,targets,+LIMIT=2 +METRIC=skip +WARMUP=64)
 $(foreach c,$(TB_CABAC_MIXES),$(call tb_add,target_$c,$c,targets,+MIN_RATE=1.8 +METRIC=cabac))
-$(call tb_add,target_first_bin,cabac_mix,first_bin,+LIMIT=80)
+$(call tb_add,target_first_bin,cabac_first_bin,first_bin,+LIMIT=80)
 
 tb_case = $(TB_CASES)/$(TB_CASE_$1).case
 tb_plusargs = +CASE=$(call tb_case,$1) +SEED=$(TB_SEED) +OUT_DIR=$2/out +TEST=$(TB_TEST_$1) $(TB_ARGS_$1)
