@@ -75,7 +75,9 @@ says otherwise.
      - high
      - Initialization starts from the slice-start marker in the bin stream.
      - CABAC streams of many slices (``cabac_mix``, ``cabac_width_1``); the
-       context checker of the testbench compares every state
+       context checker of the testbench compares every state; the context
+       memory's own testbench (``unit/ctx``) sends slice starts while bins of
+       the slice before are still inside
    * - E3
      - CABAC: an 8x8-transform quadrant with its pattern bit set and all levels
        zero has no coding.
@@ -115,7 +117,8 @@ says otherwise.
        a single-port RAM.
      - medium
      - Two RAM banks on column parity.
-     - ``target_header_mb``, ``target_skip_run``, ``one_beat_direct``
+     - ``target_header_mb`` (``header_runs``), ``target_skip_run``
+       (``skip_runs``), ``one_beat_direct``
    * - B5
      - With terminate bins issued alone, half-skipped CABAC content averages
        under 1.8 bins a cycle.
@@ -161,3 +164,50 @@ says otherwise.
        its output.
      - ``reset_edges``, ``first_cycle``; top-level assertions
        ``no_input_in_reset`` and ``no_output_in_reset``
+
+Later changes
+-------------
+
+Three faults were found after the RTL ran, by the regression, a test and
+synthesis, and each changed the design or its specification. They were worked
+through in the same way before the fix went in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A run of outstanding bits that fits one 64-bit chunk without the bits
+       that follow it (a 124-bit run, resolved with a 1 and a tail of four
+       bits): the arithmetic coder's drain count wrapped and the coder sent
+       ones without end.
+     - high
+     - Each part of a drained run takes at most what is left of it, and a
+       tail that does not fit beside the last part goes out in a chunk of its
+       own.
+     - ``formal/bae`` (the packer's output bits proved equal to the one-bin
+       coder's, unbounded), ``unit/bae`` (runs of 40 to 200 bits with random
+       tails), ``cabac_outstanding``, ``cabac_outstanding_short``
+   * - L2
+     - A CAVLC ``level_prefix`` error in macroblock 10 and an illegal
+       ``mb_type`` in macroblock 11: the ingress finds the second error first,
+       so ``ERR_FIRST`` depends on timing that no record fixes.
+     - low
+     - The specification states that ``ERR_FIRST`` holds the first ingress or
+       the first coder error, whichever is found first.
+     - ``error_coder_then_ingress``; ``make regress`` seeds 3, 5, 8 and 10
+   * - L3
+     - The statistics counters of port transfers took ``m_axis_tready_i``
+       through the output handshake into a 32-bit increment in one cycle,
+       77 ps short of the clock.
+     - medium
+     - Transfer events are registered before the counters, which therefore
+       lag the port by one cycle, as the specification now states with the
+       outcome of a clear in that cycle.
+     - ``make synth``; ``collide`` (every read and clear against the lag),
+       ``regs``
