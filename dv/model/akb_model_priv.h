@@ -156,6 +156,8 @@ int akb_cbp_code(int cbp, int chroma_array_type, int intra_nxn);
 #define AKB_CABAC_CONTEXTS 460
 
 extern const int8_t akb_cabac_init_mn[AKB_CABAC_CONTEXTS][4][2];
+extern const uint8_t akb_cabac_range_lps[64][4];
+extern const uint8_t akb_cabac_trans_lps[64];
 
 /* What later macroblocks of the slice see of a coded macroblock */
 typedef struct {
