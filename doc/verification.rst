@@ -576,10 +576,11 @@ word applied), and each was reported.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs in ``formal``. Each check runs the
-tasks of one ``.sby`` file through ``formal/sby_run.sh`` and passes only when
-every task ends in PASS, so a failed, undecided or missing task fails the
-check. The formal flow takes immediate assertions only, so the checkers of
+``make formal`` runs the SymbiYosys proofs in ``formal``. Each task of a
+``.sby`` file is a check of its own (``formal/bae/stages``, for example), run
+through ``formal/sby_run.sh``, so make runs the tasks side by side. A check
+passes only when its task ends in PASS, so a failed, undecided or missing
+task fails it. The formal flow takes immediate assertions only, so the checkers of
 the arithmetic coder write each property through the macros of
 ``formal/include/akb_fv.svh``. They give an immediate assertion under
 ``FORMAL`` and a concurrent assertion otherwise, and an assumption of the
@@ -671,8 +672,8 @@ resolve stage sees any steps that ``stages`` allows.
        followed bit sent
      - 3 s
 
-The times are those of one ``make formal`` run, which ran the tasks one at a
-time and took 11 minutes 43 seconds in all, ``formal/ep`` and ``formal/fifo``
+The times are those of one run of the tasks one at a time, which took 11
+minutes 43 seconds in all, the tasks of ``formal/ep`` and ``formal/fifo``
 included. The proof leaves out the following:
 
 * The wrapper ``akb_cabac_bae`` only connects the two parts. The core is

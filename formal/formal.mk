@@ -1,5 +1,7 @@
-# Formal proofs, included by the top Makefile. Each check runs some tasks of
-# one .sby file and fails unless every one of them passes.
+# Formal proofs, included by the top Makefile. Each task of a .sby file is a
+# check of its own, formal/PROOF/TASK, so that make runs the tasks in
+# parallel, and a check fails unless its task passes. Every task works in a
+# folder of its own, because runs that share one also share a status database.
 
 SBY ?= sby
 
@@ -12,7 +14,10 @@ FORMAL_SBY_bae := formal/bae/bae.sby
 FORMAL_TASKS_bae := stages items bits out_shape out_pick0 out_pick1 out_pick2 out_cover
 
 FORMAL_PROOFS := ep fifo bae
-FORMAL_CHECKS := $(addprefix formal/,$(FORMAL_PROOFS))
+FORMAL_CHECKS := $(foreach p,$(FORMAL_PROOFS),$(addprefix formal/$p/,$(FORMAL_TASKS_$p)))
+
+formal_proof = $(firstword $(subst /, ,$1))
+formal_task = $(lastword $(subst /, ,$1))
 
 .PHONY: formal
 
@@ -21,4 +26,4 @@ formal: $(addprefix $(RESULTS)/,$(FORMAL_CHECKS))
 
 $(RESULTS)/formal/%: FORCE
 	$(call check,formal/$*,SBY='$(SBY)' TMPDIR=/tmp nice formal/sby_run.sh \
-	  $(FORMAL_SBY_$*) $(abspath $(BUILD))/formal/$* $(FORMAL_TASKS_$*))
+	  $(FORMAL_SBY_$(call formal_proof,$*)) $(abspath $(BUILD))/formal/$* $(call formal_task,$*))
