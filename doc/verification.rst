@@ -864,20 +864,22 @@ zero clearing the sticky bits) were each reported as a failure. The context
 memory checker was tried once with its initialization moved to SliceQPY + 1,
 and it failed the first slice at ctxIdx 3.
 
-Against the RTL with CABAC, the whole test table (81 runs) was run in the
-simulator with seed 1 by ``make test``, each stream run followed by the
-ffmpeg check of its output (63 checks), together with the three unit test
-fragments.
+The last full run was ``.ci/run`` in a fresh clone with an empty ``HOME``,
+which ran ``make ci`` in 26 minutes (with the proof tasks of each ``.sby``
+file still one after the other; they now run side by side). Seed 1 was used
+throughout.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 10 56
+   :widths: 30 14 56
 
-   * - Runs
+   * - Checks
      - Result
      - Note
-   * - The 70 runs other than ``target_*``, the 63 ffmpeg checks and the
-       unit tests
+   * - ``lint`` (8) and ``elab`` (4), every shipped build
+     - pass
+     -
+   * - 4 unit testbenches, 86 of the 88 top-level runs, 70 ffmpeg checks
      - pass
      - ffmpeg decodes every stream without a message, and the
        reconstructable ones (CABAC included) match the reconstruction byte for
@@ -888,34 +890,32 @@ fragments.
      - 1.982 to 1.987 bins per cycle, limit 1.8
    * - ``target_first_bin``
      - pass
-     - At most 47 cycles over the 18 CABAC slices of ``cabac_mix``, limit 80
-       (47 over 20 slices of ``cabac_first_bin`` in the later run below)
+     - At most 47 cycles over the 20 CABAC slices of ``cabac_first_bin``,
+       limit 80
    * - ``target_worst_main``
      - pass
      - 224.12 cycles per macroblock, limit 240
+   * - ``target_header_mb``, ``target_skip_run``
+     - pass
+     - 1.88 cycles per one-beat macroblock (no spacing above 2) and 1.00 per
+       skipped macroblock, limit 2
    * - ``target_worst_high``
-     - fail
-     - 267.25 cycles per macroblock, limit 240
-   * - ``target_header_mb``
-     - fail
-     - 2.17 cycles per one-beat macroblock, limit 2, with the slice heads
-       counted (1.88 on ``header_runs`` in the later run below)
-   * - ``target_skip_run``
-     - fail
-     - 2.28 cycles per skipped macroblock, limit 1 (1.00 on ``skip_runs``
-       with limit 2 in the later run below)
-
-The three failing runs are listed in ``dv/known_failures.txt``. The
-worst-case figures come from cases of 16 macroblocks, so only eight
-macroblock pairs are averaged. Other seeds were not run.
-
-Under Verilator, ``make tb-coverage`` was run on eleven runs of the table
-(``cabac_mix``, ``cabac_pcm_edges``, ``cabac_large_levels``,
-``cabac_t8x8_mix``, ``cabac_error_mb_type``, ``error_empty_8x8``,
-``recon_cabac``, ``target_first_bin``, ``target_cabac_mix_420_8bit``,
-``mix_420_8bit`` and ``build_no_cabac``). All passed with the same counts
-from the context memory checker and the same target figures as in the
-simulator. The rest of the table was not run under Verilator.
+     - fail (listed)
+     - 267.50 cycles per macroblock, limit 240, because of the output port
+   * - ``cabac_outstanding``
+     - fail (listed)
+     - Longest run of outstanding bits 1,294, the case asks for 2,000; every
+       packet matches the model
+   * - ``formal``
+     - pass
+     - Every task of the three proofs
+   * - ``coverage``
+     - pass
+     - 99.3% of lines, 98.3% of branches, all 190 cover points, with every
+       top-level run and unit testbench under Verilator
+   * - ``mutants``
+     - pass but one (listed)
+     - 26 killed, M15 and M26 proved equivalent, M07 waived, M28 survives
 
 Regression
 ----------
