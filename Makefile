@@ -1,4 +1,5 @@
-# Akebia-EC checks: make ci runs lint, elab, test, formal, coverage and mutants
+# Akebia-EC and Akebia-RC checks: make ci runs lint, elab, test, formal,
+# coverage and mutants
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
@@ -24,17 +25,28 @@ PARAMS_no_cabac := CABAC_EN=0
 PARAMS_no_8x8 := TRANSFORM_8X8_EN=0
 PARAMS_no_422 := HIGH422_EN=0
 
+# Akebia-RC, with its own top and file list, at the default size and with one
+# stream
+RC_TOP := akb_rc
+RC_F := rtl/akb_rc.f
+RC_BUILDS := rc_full rc_one
+PARAMS_rc_full :=
+PARAMS_rc_one := NUM_STREAMS=1
+top_of = $(if $(filter rc_%,$1),$(RC_TOP),$(TOP))
+list_of = $(if $(filter rc_%,$1),$(RC_F),$(RTL_F))
+
 .DEFAULT_GOAL := ci
 
 # top-level tests and unit test fragments
 TB_MK := dv/tb/tb.mk
 include $(wildcard $(TB_MK) dv/unit/*/*.mk)
 include formal/formal.mk dv/coverage/coverage.mk
+include $(wildcard dv/rc/rc.mk)
 
 # targets outside CI: layout, gate-level simulation and the seed regression
 include $(wildcard syn/pnr/pnr.mk syn/gate.mk dv/regress.mk)
 
-.PHONY: ci ci-summary lint elab test mutants synth pnr clean FORCE
+.PHONY: ci ci-summary lint elab test mutants synth synth-rc pnr clean FORCE
 
 # Run a check and keep its log. The recipe never fails, so that every check
 # runs under -j, and the summary decides.
@@ -65,27 +77,28 @@ echo "$$passed passed, $$failed failed"; \
 endef
 
 # lint
-LINT_CHECKS := $(foreach b,$(BUILDS),lint/verilator.$b lint/slang.$b)
+LINT_CHECKS := $(foreach b,$(BUILDS) $(RC_BUILDS),lint/verilator.$b lint/slang.$b)
 
 lint: $(addprefix $(RESULTS)/,$(LINT_CHECKS))
 	$(call summary,$(LINT_CHECKS))
 
 $(RESULTS)/lint/verilator.%: FORCE
-	$(call check,lint/verilator.$*,$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
-	  $(addprefix -G,$(PARAMS_$*)) lint/verilator.vlt -F $(RTL_F) -F $(MODELS_F))
+	$(call check,lint/verilator.$*,$(VERILATOR) --lint-only -Wall --top-module $(call top_of,$*) \
+	  $(addprefix -G,$(PARAMS_$*)) lint/verilator.vlt -F $(call list_of,$*) -F $(MODELS_F))
 
 $(RESULTS)/lint/slang.%: FORCE
-	$(call check,lint/slang.$*,$(SLANG) -f lint/slang.f --top $(TOP) \
-	  $(addprefix -G ,$(PARAMS_$*)) -F $(RTL_F) -F $(MODELS_F))
+	$(call check,lint/slang.$*,$(SLANG) -f lint/slang.f --top $(call top_of,$*) \
+	  $(addprefix -G ,$(PARAMS_$*)) -F $(call list_of,$*) -F $(MODELS_F))
 
 # elaboration check
-ELAB_CHECKS := $(foreach b,$(BUILDS),elab/$b)
+ELAB_CHECKS := $(foreach b,$(BUILDS) $(RC_BUILDS),elab/$b)
 
 elab: $(addprefix $(RESULTS)/,$(ELAB_CHECKS))
 	$(call summary,$(ELAB_CHECKS))
 
 $(RESULTS)/elab/%: FORCE
-	$(call check,elab/$*,$(ELAB_CMD) $(BUILD)/elab/$* $(TOP) $(RTL_F) $(MODELS_F) $(PARAMS_$*))
+	$(call check,elab/$*,$(ELAB_CMD) $(BUILD)/elab/$* $(call top_of,$*) $(call list_of,$*) $(MODELS_F) \
+	  $(PARAMS_$*))
 
 # unit testbenches, each run by its own script or by the test-NAME target of
 # its fragment dv/unit/NAME/NAME.mk
@@ -116,10 +129,15 @@ $(RESULTS)/tb/%: FORCE
 $(RESULTS)/ffmpeg/%: $(RESULTS)/tb/%
 	$(call check,ffmpeg/$*,dv/scripts/ffmpeg_check.sh $(BUILD)/tb/$*/out)
 
-TEST_CHECKS := $(UNIT_CHECKS) $(TB_CHECKS) $(FFMPEG_CHECKS)
+RC_CHECKS := $(if $(RC_TESTS),$(addprefix rc/,$(RC_TESTS)),rc/none)
+
+$(RESULTS)/rc/none: FORCE
+	$(call check,rc/none,echo "no Akebia-RC tests: dv/rc/rc.mk is missing or sets no RC_TESTS"; false)
+
+TEST_CHECKS := $(UNIT_CHECKS) $(TB_CHECKS) $(FFMPEG_CHECKS) $(RC_CHECKS)
 
 test: $(addprefix $(RESULTS)/,$(TEST_CHECKS))
-	@cat $(patsubst %,$(LOGS)/%.log,$(TB_CHECKS)) 2>/dev/null | grep '^TARGET' || true
+	@cat $(patsubst %,$(LOGS)/%.log,$(TB_CHECKS) $(RC_CHECKS)) 2>/dev/null | grep '^TARGET' || true
 	$(call summary,$(TEST_CHECKS))
 
 # mutants, each run against the check named in its row; under ci the
@@ -147,6 +165,10 @@ ci-summary:
 # full-size synthesis at the slow corner
 synth:
 	$(SYNTH_CMD) $(BUILD)/synth $(TOP) $(RTL_F) $(MODELS_F) syn/constraints.sdc
+
+# Akebia-RC at its default size, at the slow corner
+synth-rc:
+	$(SYNTH_CMD) $(BUILD)/synth-rc $(RC_TOP) $(RC_F) $(MODELS_F) syn/rc_constraints.sdc
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,30 @@
+# Akebia-RC timing constraints (ASAP7, times in ps)
+
+set clock_period 2083
+
+# port budgets
+set input_delay_max 625
+set input_delay_min 50
+set output_delay_max 625
+set output_delay_min 50
+
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk_i]
+
+# data inputs and outputs
+set data_inputs [get_ports {req_axis_t*_i act_axis_t*_i stat_axis_t*_i sqp_axis_tready_i \
+  mbqp_axis_tready_i rpt_axis_tready_i p*_i}]
+
+set_input_delay -max $input_delay_max -clock clk_i $data_inputs
+set_input_delay -min $input_delay_min -clock clk_i $data_inputs
+set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+
+# reset
+set_input_delay -max $input_delay_max -clock clk_i [get_ports rst_ni]
+set_input_delay -min $input_delay_min -clock clk_i [get_ports rst_ni]
+
+# rst_ni only reaches the asynchronous clear of the two-flop reset
+# synchronizer, which re-times its release, so no path from the pin has to
+# meet a clock edge.
+set_false_path -from [get_ports rst_ni]
