@@ -171,7 +171,7 @@ Slice QP response (``sqp_axis``)
    * - [12]
      - ``first_slice``, copied from the request
    * - [13]
-     - ``planned``: a picture plan gave this QP
+     - ``planned``: a first slice without error, whose QP a picture plan gave
    * - [14]
      - ``unmet``: the plan could not meet a CPB bound inside the QP range
    * - [15]

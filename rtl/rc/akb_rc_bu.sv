@@ -1,0 +1,526 @@
+// Basic-unit control
+//
+// Dispatched slices are split into basic units one at a time. A first slice
+// takes its picture's plan, and a later slice takes the picture's progress
+// from a per-stream table, or straight from the flops when it follows a slice
+// of the same stream. Every basic unit after the picture's first macroblock
+// takes a snapshot of the feedback side and runs the QP decision through a
+// short multi-cycle datapath; the log and exp work that does not need the
+// snapshot overlaps the snapshot round trip.
+module akb_rc_bu
+  import akb_rc_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 256
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic      slice_valid_i,
+    output logic      slice_ready_o,
+    input  rc_slice_t slice_i,
+
+    output logic    resp_valid_o,
+    input  logic    resp_ready_i,
+    output rc_sqp_t resp_o,
+
+    output logic         snap_valid_o,
+    input  logic         snap_ready_i,
+    output rc_snap_req_t snap_req_o,
+    input  logic         snap_rvalid_i,
+    input  rc_snap_t     snap_i,
+
+    output logic   bu_valid_o,
+    input  logic   bu_ready_i,
+    output rc_bu_t bu_o,
+
+    output logic idle_o
+);
+
+  `include "akb_assert.svh"
+
+  localparam int unsigned AddrW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam int unsigned ProjW = 40;
+  localparam int unsigned DiffW = QpW + 1;
+  localparam int unsigned DeltaW = 17;
+  localparam int unsigned SlopeW = 28;
+  localparam int unsigned WideLogW = LogW + 2;
+  localparam int unsigned StepQpW = QpW + 3;
+  localparam int unsigned LastStep = 7;
+  localparam int unsigned SnapStep = 4;
+  localparam logic signed [DeltaW-1:0] DeltaScale = DeltaW'(683);
+
+  // what later slices of an open picture need
+  typedef struct packed {
+    qp_t                    qp_base;
+    qp_t                    qp_cur;
+    mb_count_t              mbs_done;
+    logic [BuSizeW-1:0]     to_boundary;
+    log_t                   log_target_mb;
+    log_t                   log_pic_mbs;
+    logic signed [CpbW-1:0] upper_mb;
+    logic [9:0]             alpha;
+    qp_t                    qp_lo;
+    qp_t                    qp_hi;
+    logic [BuSizeW-1:0]     bu_size;
+    logic [2:0]             bu_step;
+    logic [7:0]             bu_tol;
+    logic [5:0]             aq_strength;
+    logic [3:0]             aq_limit;
+    rc_mode_e               mode;
+    mb_count_t              pic_mbs;
+    pic_type_e              pic_type;
+    pic_seq_t               pic_seq;
+    logic                   pic_act_valid;
+    logic [ActLogW-1:0]     pic_act;
+    logic                   init_toggle;
+    logic [GenW-1:0]        cfg_gen;
+    logic [CompW-1:0]       completions;
+    logic [BitsW-1:0]       target;
+    logic                   unmet;
+  } progress_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_START,
+    ST_DECIDE,
+    ST_PUSH
+  } state_e;
+
+  state_e state_q;
+  // Later slices repeat picture fields that only the first slice's plan uses.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rc_slice_t slice_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  progress_t prog_q;
+  progress_t prog_rdata;
+  progress_t prog_write;
+  logic [$bits(progress_t)-1:0] ram_rdata;
+  logic last_valid_q;
+  stream_t last_stream_q;
+  mb_count_t left_q;
+  mb_count_t unit_mbs_q;
+  logic first_unit_q;
+  qp_t unit_qp_q;
+  logic [PosW-1:0] unit_pos_q;
+
+  logic take;
+  logic forward;
+  logic push;
+  logic slice_end;
+  logic ram_en;
+  logic ram_we;
+  logic [AddrW-1:0] ram_addr;
+
+  // decision datapath
+  logic [3:0] step_q;
+  logic snap_pending_q;
+  logic snap_wait_q;
+  logic snap_have_q;
+  logic snap_answer;
+  logic [BitsW-1:0] snap_bits_q;
+  logic [PosW-1:0] snap_pos_q;
+  logic signed [MbW:0] rem_signed;
+  mb_count_t rem_q;
+  logic signed [DiffW-1:0] diff_q;
+  logic signed [DeltaW-1:0] delta_q;
+  logic [13:0] log_rem;
+  logic [13:0] log_rem_q;
+  logic signed [WideLogW-1:0] slope_q;
+  logic signed [WideLogW-1:0] base_q;
+  log_t ls_q;
+  logic [31:0] exp_value;
+  logic [31:0] exp_q;
+  logic [ProjW-1:0] proj_q;
+  logic [13:0] log_proj;
+  logic [13:0] lp_q;
+  logic over_q;
+  logic signed [WideLogW-1:0] tol_hi;
+  logic signed [WideLogW-1:0] tol_lo;
+  logic signed [StepQpW-1:0] q_raw_q;
+  logic signed [StepQpW-1:0] q_up;
+  logic signed [StepQpW-1:0] q_up2;
+  logic signed [StepQpW-1:0] q_down;
+  logic signed [StepQpW-1:0] q_next;
+  qp_t q_clip;
+  logic rate_mode;
+
+  // response slot
+  logic resp_valid_q;
+  rc_sqp_t resp_q;
+  rc_sqp_t resp_next;
+
+  assign take = (state_q == ST_IDLE) && slice_valid_i;
+  assign forward = last_valid_q && (last_stream_q == slice_i.req.stream);
+  assign slice_ready_o = (state_q == ST_IDLE);
+
+  assign push = (state_q == ST_PUSH) && bu_ready_i && !(first_unit_q && resp_valid_q);
+  assign slice_end = push && (slice_q.error || (left_q == unit_mbs_q));
+
+  // progress table
+  always_comb begin
+    ram_en   = 1'b0;
+    ram_we   = 1'b0;
+    ram_addr = AddrW'(slice_i.req.stream);
+    if (take && !slice_i.error && !slice_i.req.first_slice && !forward) begin
+      ram_en = 1'b1;
+    end else if (slice_end && !slice_q.error) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = AddrW'(slice_q.req.stream);
+    end
+  end
+
+  akb_ram_sp #(
+      .DEPTH(NUM_STREAMS),
+      .WIDTH($bits(progress_t))
+  ) u_progress (
+      .clk_i  (clk_i),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(prog_write),
+      .rdata_o(ram_rdata)
+  );
+
+  assign prog_rdata = progress_t'(ram_rdata);
+
+  // state after the pushed unit
+  always_comb begin
+    logic [BuSizeW-1:0] remaining;
+    remaining = prog_q.to_boundary - BuSizeW'(unit_mbs_q);
+    prog_write = prog_q;
+    prog_write.qp_cur = unit_qp_q;
+    prog_write.mbs_done = prog_q.mbs_done + unit_mbs_q;
+    prog_write.to_boundary = (remaining == '0) ? prog_q.bu_size : remaining;
+  end
+
+  // plan of a first slice
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic progress_t prog_from_plan(rc_slice_t s);
+    progress_t p;
+    p.qp_base       = s.plan.qp;
+    p.qp_cur        = s.plan.qp;
+    p.mbs_done      = '0;
+    p.to_boundary   = s.plan.bu_size;
+    p.log_target_mb = s.plan.log_target_mb;
+    p.log_pic_mbs   = s.plan.log_pic_mbs;
+    p.upper_mb      = s.plan.upper_mb;
+    p.alpha         = s.plan.alpha;
+    p.qp_lo         = s.plan.qp_lo;
+    p.qp_hi         = s.plan.qp_hi;
+    p.bu_size       = s.plan.bu_size;
+    p.bu_step       = s.plan.bu_step;
+    p.bu_tol        = s.plan.bu_tol;
+    p.aq_strength   = s.plan.aq_strength;
+    p.aq_limit      = s.plan.aq_limit;
+    p.mode          = s.plan.mode;
+    p.pic_mbs       = s.req.pic_mbs;
+    p.pic_type      = s.req.pic_type;
+    p.pic_seq       = s.pic_seq;
+    p.pic_act_valid = s.req.pic_act_valid;
+    p.pic_act       = s.req.pic_act;
+    p.init_toggle   = s.plan.init_toggle;
+    p.cfg_gen       = s.plan.cfg_gen;
+    p.completions   = s.plan.completions;
+    p.target        = s.plan.target;
+    p.unmet         = s.plan.unmet;
+    return p;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // slice sequencing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      last_valid_q  <= 1'b0;
+      last_stream_q <= '0;
+    end else begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (take) begin
+            if (slice_i.error) begin
+              state_q <= ST_PUSH;
+            end else if (slice_i.req.first_slice || forward) begin
+              state_q <= ST_START;
+            end else begin
+              state_q <= ST_READ;
+            end
+          end
+        end
+        ST_READ: state_q <= ST_START;
+        ST_START: begin
+          state_q <= (prog_q.mbs_done == '0) ? ST_PUSH : ST_DECIDE;
+        end
+        ST_DECIDE: begin
+          if (step_q == 4'(LastStep)) begin
+            state_q <= ST_PUSH;
+          end
+        end
+        ST_PUSH: begin
+          if (slice_end) begin
+            state_q <= ST_IDLE;
+          end else if (push) begin
+            state_q <= ST_START;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+
+      if (slice_end && !slice_q.error) begin
+        last_valid_q  <= 1'b1;
+        last_stream_q <= slice_q.req.stream;
+      end
+    end
+  end
+
+  // slice and progress registers
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      slice_q <= slice_i;
+      left_q <= slice_i.req.slice_mbs;
+      first_unit_q <= 1'b1;
+      if (slice_i.req.first_slice) begin
+        prog_q <= prog_from_plan(slice_i);
+      end
+    end
+
+    if (state_q == ST_READ) begin
+      prog_q <= prog_rdata;
+    end
+
+    if (state_q == ST_START) begin
+      if (prog_q.bu_size == '0 || left_q <= MbW'(prog_q.to_boundary)) begin
+        unit_mbs_q <= left_q;
+      end else begin
+        unit_mbs_q <= mb_count_t'(prog_q.to_boundary);
+      end
+      unit_qp_q  <= prog_q.qp_base;
+      unit_pos_q <= slice_q.plan.position;
+    end
+
+    if (state_q == ST_DECIDE && step_q == 4'(LastStep)) begin
+      unit_qp_q  <= rate_mode ? q_clip : prog_q.qp_cur;
+      unit_pos_q <= snap_pos_q;
+    end
+
+    if (push && !slice_q.error) begin
+      prog_q <= prog_write;
+      left_q <= left_q - unit_mbs_q;
+      first_unit_q <= 1'b0;
+    end
+  end
+
+  // snapshot handshake
+  assign snap_valid_o = snap_pending_q;
+  assign snap_req_o   = '{stream: slice_q.req.stream, pic_seq: prog_q.pic_seq};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_pending_q <= 1'b0;
+      snap_wait_q    <= 1'b0;
+      snap_have_q    <= 1'b0;
+      step_q         <= '0;
+    end else begin
+      if (state_q == ST_START && prog_q.mbs_done != '0) begin
+        snap_pending_q <= 1'b1;
+        snap_have_q    <= 1'b0;
+        step_q         <= '0;
+      end else if (state_q == ST_DECIDE && (step_q != 4'(SnapStep) || snap_have_q)) begin
+        step_q <= step_q + 4'd1;
+      end
+
+      if (snap_pending_q && snap_ready_i) begin
+        snap_pending_q <= 1'b0;
+        snap_wait_q    <= 1'b1;
+      end
+      if (snap_answer) begin
+        snap_wait_q <= 1'b0;
+        snap_have_q <= 1'b1;
+      end
+    end
+  end
+
+  // The answer may come in the cycle the request is taken.
+  assign snap_answer = snap_rvalid_i && (snap_wait_q || (snap_pending_q && snap_ready_i));
+
+  always_ff @(posedge clk_i) begin
+    if (snap_answer) begin
+      snap_bits_q <= snap_i.bits;
+      snap_pos_q  <= snap_i.position;
+    end
+  end
+
+  // decision steps
+  assign rem_signed = $signed({1'b0, prog_q.pic_mbs}) - $signed({1'b0, prog_q.mbs_done});
+  assign rate_mode  = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
+
+  akb_rc_log2 #(
+      .IN_W(MbW)
+  ) u_log_rem (
+      .x_i  (rem_q),
+      .log_o(log_rem)
+  );
+
+  akb_rc_exp2 u_exp (
+      .y_i    (ls_q),
+      .value_o(exp_value)
+  );
+
+  akb_rc_log2 #(
+      .IN_W(ProjW)
+  ) u_log_proj (
+      .x_i  (proj_q),
+      .log_o(log_proj)
+  );
+
+  assign tol_hi = WideLogW'(prog_q.log_target_mb) + WideLogW'($signed({1'b0, prog_q.bu_tol}));
+  assign tol_lo = WideLogW'(prog_q.log_target_mb) - WideLogW'($signed({1'b0, prog_q.bu_tol}));
+  assign q_up   = StepQpW'(prog_q.qp_cur) + StepQpW'($signed({1'b0, prog_q.bu_step}));
+  assign q_up2  = StepQpW'(prog_q.qp_cur) + StepQpW'($signed({1'b0, prog_q.bu_step, 1'b0}));
+  assign q_down = StepQpW'(prog_q.qp_cur) - StepQpW'($signed({1'b0, prog_q.bu_step}));
+
+  always_comb begin
+    if (over_q) begin
+      q_next = q_up2;
+    end else if ($signed({8'd0, lp_q}) > tol_hi) begin
+      q_next = q_up;
+    end else if ($signed({8'd0, lp_q}) < tol_lo) begin
+      q_next = q_down;
+    end else begin
+      q_next = StepQpW'(prog_q.qp_cur);
+    end
+  end
+
+  always_comb begin
+    if (q_raw_q < StepQpW'(prog_q.qp_lo)) begin
+      q_clip = prog_q.qp_lo;
+    end else if (q_raw_q > StepQpW'(prog_q.qp_hi)) begin
+      q_clip = prog_q.qp_hi;
+    end else begin
+      q_clip = QpW'(q_raw_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_START) begin
+      rem_q  <= (rem_signed < 1) ? MbW'(1) : MbW'(rem_signed);
+      diff_q <= DiffW'(prog_q.qp_cur) - DiffW'(prog_q.qp_base);
+    end
+    if (state_q == ST_DECIDE) begin
+      unique case (step_q)
+        4'd0: begin
+          delta_q   <= (DeltaW'(diff_q) * DeltaScale) >>> 4;
+          log_rem_q <= log_rem;
+        end
+        4'd1: begin
+          slope_q <= WideLogW'((SlopeW'(delta_q) * $signed({1'b0, prog_q.alpha})) >>> 8);
+          base_q <= WideLogW'(prog_q.log_target_mb) + WideLogW'(log_rem_q) -
+              WideLogW'(prog_q.log_pic_mbs);
+        end
+        4'd2: ls_q <= LogW'(base_q - slope_q);
+        4'd3: exp_q <= exp_value;
+        4'd4: proj_q <= ProjW'(snap_bits_q) + ProjW'(exp_q);
+        4'd5: begin
+          lp_q   <= log_proj;
+          over_q <= $signed({1'b0, proj_q}) > (ProjW + 1)'(prog_q.upper_mb);
+        end
+        4'd6: q_raw_q <= q_next;
+        default: ;
+      endcase
+    end
+  end
+
+  // basic-unit entry
+  always_comb begin
+    bu_o = '0;
+    bu_o.stream = slice_q.req.stream;
+    bu_o.first_of_slice = first_unit_q;
+    bu_o.slice_mbs = slice_q.req.slice_mbs;
+    if (slice_q.error) begin
+      bu_o.error = 1'b1;
+      bu_o.last_of_slice = 1'b1;
+      bu_o.mbs = slice_q.req.slice_mbs;
+      bu_o.qp = slice_q.plan.qp;
+    end else begin
+      bu_o.pic_seq = prog_q.pic_seq;
+      bu_o.first_of_picture = (prog_q.mbs_done == '0);
+      bu_o.last_of_slice = (left_q == unit_mbs_q);
+      bu_o.last_slice = slice_q.req.last_slice;
+      bu_o.mbs = unit_mbs_q;
+      bu_o.qp = unit_qp_q;
+      bu_o.position = unit_pos_q;
+      bu_o.qp_lo = prog_q.qp_lo;
+      bu_o.qp_hi = prog_q.qp_hi;
+      bu_o.aq_strength = prog_q.aq_strength;
+      bu_o.aq_limit = prog_q.aq_limit;
+      bu_o.mean_valid = prog_q.pic_act_valid;
+      bu_o.mean = prog_q.pic_act;
+      bu_o.init_toggle = prog_q.init_toggle;
+    end
+  end
+
+  assign bu_valid_o = (state_q == ST_PUSH) && !(first_unit_q && resp_valid_q);
+
+  // slice QP response
+  always_comb begin
+    resp_next = '0;
+    resp_next.stream = slice_q.req.stream;
+    resp_next.first_slice = slice_q.req.first_slice;
+    if (slice_q.error) begin
+      resp_next.qp = slice_q.plan.qp;
+      resp_next.error = 1'b1;
+      resp_next.err_code = slice_q.err_code;
+      resp_next.pic_type = slice_q.req.pic_type;
+    end else begin
+      resp_next.qp = unit_qp_q;
+      resp_next.planned = slice_q.req.first_slice;
+      resp_next.unmet = prog_q.unmet;
+      resp_next.pic_type = prog_q.pic_type;
+      resp_next.pic_seq = prog_q.pic_seq;
+      resp_next.position = unit_pos_q;
+      resp_next.cfg_gen = prog_q.cfg_gen;
+      resp_next.completions = prog_q.completions;
+      resp_next.target = prog_q.target;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+    end else if (push && first_unit_q) begin
+      resp_valid_q <= 1'b1;
+    end else if (resp_ready_i) begin
+      resp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push && first_unit_q) begin
+      resp_q <= resp_next;
+    end
+  end
+
+  assign resp_valid_o = resp_valid_q;
+  assign resp_o = resp_q;
+
+  assign idle_o = (state_q == ST_IDLE) && !resp_valid_q;
+
+  // checks
+  /* verilator lint_off SYNCASYNCNET */
+  `AKB_ASSERT_HANDSHAKE(a_bu, bu_valid_o, bu_ready_i, bu_o, clk_i, rst_ni)
+  `AKB_ASSERT_HANDSHAKE(a_resp, resp_valid_o, resp_ready_i, resp_o, clk_i, rst_ni)
+  `AKB_ASSERT_HANDSHAKE(a_snap, snap_valid_o, snap_ready_i, snap_req_o, clk_i, rst_ni)
+  `AKB_ASSERT(a_one_snapshot, snap_rvalid_i |-> snap_answer, clk_i, rst_ni)
+  `AKB_ASSERT(
+      a_unit_fits,
+      (state_q == ST_PUSH) && !slice_q.error |-> (unit_mbs_q != '0) && (unit_mbs_q <= left_q),
+      clk_i, rst_ni)
+  `AKB_ASSERT(a_decision_bound, (state_q == ST_DECIDE) |-> (step_q <= 4'(LastStep)), clk_i, rst_ni)
+  `AKB_ASSERT(
+      a_unit_qp_range,
+      bu_valid_o && !slice_q.error && rate_mode |-> (bu_o.qp >= prog_q.qp_lo) && (bu_o.qp <= prog_q.qp_hi),
+      clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
