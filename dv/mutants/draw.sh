@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
 # Mutant draw into mutants.tsv
 # Usage: draw.sh [COUNT]
+# FILELIST names the block's file list (rtl/akb_ec.f by default), SKIP a
+# pattern of its entries left out of the draw, and SEED_NAME the name that
+# seeds the draw of that block.
 set -euo pipefail
 
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
@@ -8,6 +11,9 @@ root=$(cd "$here/../.." && pwd)
 table=$here/mutants.tsv
 count=${1:-30}
 top_test=${TOP_TEST:-tb/mix_420_8bit}
+filelist=${FILELIST:-rtl/akb_ec.f}
+skip=${SKIP:-}
+seed_name=${SEED_NAME:-akebia-ec-mutants}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -16,7 +22,7 @@ trap 'rm -rf "$work"' EXIT
 # draw can be repeated.
 existing=0
 [[ -f $table ]] && existing=$(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 8' "$table" | wc -l)
-seed="akebia-ec-mutants-$existing"
+seed="$seed_name-$existing"
 
 # a reproducible byte stream for shuf
 random_source() {
@@ -100,7 +106,8 @@ BEGIN {
 
 # A file whose name extends another's by _part, such as akb_cavlc_scan.sv
 # beside akb_cavlc.sv, belongs to that unit.
-mapfile -t entries < <(grep -v -e '^[+-]' -e '^//' -e '^[[:space:]]*$' "$root/rtl/akb_ec.f")
+mapfile -t entries < <(grep -v -e '^[+-]' -e '^//' -e '^[[:space:]]*$' "$root/$filelist" |
+  { if [[ -n $skip ]]; then grep -v -e "$skip"; else cat; fi; })
 names=()
 for entry in "${entries[@]}"; do
   name=$(basename "$entry" .sv)
@@ -216,6 +223,7 @@ test_of() {
     fi
   done
   case $unit in
+    rc_*) echo "$top_test" ;;
     regs) echo tb/regs ;;
     ingress*) echo tb/error_all ;;
     cabac_* | res_router) echo tb/cabac_mix ;;

@@ -83,7 +83,9 @@ run_one() {
     NEW=$new awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' \
       "$work/src/$file" > "$work/mutated"
     mv "$work/mutated" "$work/src/$file"
-    if ! (cd "$work/src" && $SIM_ELAB_CMD -F rtl/akb_ec.f -F rtl/prim/models.f $SIM_TOP_OPT akb_ec); then
+    local top=akb_ec
+    [[ $file == rtl/rc/* ]] && top=akb_rc
+    if ! (cd "$work/src" && $SIM_ELAB_CMD -F "rtl/$top.f" -F rtl/prim/models.f $SIM_TOP_OPT "$top"); then
       status=build-error
     else
       local rc=0

@@ -1,0 +1,193 @@
+Akebia-RC design
+================
+
+Akebia-RC is two pipelines that meet only in the stream tables. The issue side
+takes slice requests in order, plans each picture in the context engine,
+splits slices into basic units and gives every macroblock its QP. The feedback
+side takes the encoder's statistics records in order, pairs them with the
+slices in flight and turns each finished picture into a completion job for the
+engine. The engine is the one place where the two meet, and it runs
+completions before plans, so a plan always sees a state that is a function of
+how many records had come back.
+
+.. code-block:: text
+
+   req_axis --> akb_rc_req --job--> akb_rc_ctx (engine, config and model tables) --> rpt queue --> rpt_axis
+      sqp_axis <--|   |  ^                ^                    ^
+                  |   |  +----plan--------+                    | completion jobs
+                  |   +--> in-flight queue ----------+         |
+                  v                                  v         |
+             slice queue --> akb_rc_bu --bu queue--> akb_rc_aq --> mbqp_axis
+                               ^   (progress table)   | (AQ table)
+                      snapshot |                      | issue sums queue
+                               |                      v
+   stat_axis ---------------> akb_rc_fb (picture sums table) ----+
+   APB4 <--> akb_rc_regs (commands, errors, counters) --> config table port of akb_rc_ctx
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``akb_rc_regs``
+     - APB4 registers, the command sequencer (COMMIT, INIT, ABANDON,
+       FLUSH_ALL, READ with wait states), per-stream committed and INIT
+       toggle flops, sticky errors, counters
+   * - ``akb_rc_req``
+     - Request intake and checks, per-stream open-picture and issued-picture
+       flops, the two-picture wait, plan and constant-QP jobs, dispatch, the
+       in-flight queue (``akb_rc_inflight``), the ``sqp_axis`` register,
+       ABANDON and FLUSH_ALL
+   * - ``akb_rc_ctx``
+     - The configuration and model tables with their port arbiter, and the
+       engine that runs plans and completions on one datapath
+   * - ``akb_rc_bu``
+     - Basic-unit partition, snapshots and decisions, the per-stream
+       progress table, slice responses
+   * - ``akb_rc_aq``
+     - Macroblock QPs from activity and ROI, the per-stream AQ table
+       (previous picture mean, running picture sums), the issue sums of each
+       picture
+   * - ``akb_rc_fb``
+     - Record intake and matching, the loss rule, slice and picture sums in
+       the per-stream picture table, snapshots, completion jobs
+   * - ``akb_rc_log2``, ``akb_rc_exp2``
+     - The fixed-point LOG2 and EXP2 of the specification, combinational,
+       registered by their users
+
+``akb_rc`` holds the units, the queues between them and the reset
+synchronizer.
+
+Queues between the units
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - From, to
+     - Depth
+     - Record
+   * - slice queue
+     - ``akb_rc_req`` to ``akb_rc_bu``
+     - 2
+     - ``rc_slice_t``
+   * - basic-unit queue
+     - ``akb_rc_bu`` to ``akb_rc_aq``
+     - 4
+     - ``rc_bu_t``
+   * - in-flight queue
+     - ``akb_rc_req`` to ``akb_rc_fb``
+     - ``SLICES_IN_FLIGHT``
+     - ``rc_inflight_t``, with a head-aligned view of every entry
+   * - issue sums queue
+     - ``akb_rc_aq`` to ``akb_rc_fb``
+     - ``SLICES_IN_FLIGHT``
+     - ``rc_sums_t``, one per picture
+   * - completion queue
+     - ``akb_rc_fb`` to ``akb_rc_ctx``
+     - 4
+     - ``rc_comp_job_t``
+   * - report queue
+     - ``akb_rc_ctx`` to ``rpt_axis``
+     - 2
+     - ``rc_rpt_t``
+
+The plan job and its answer go between ``akb_rc_req`` and ``akb_rc_ctx``
+directly, one at a time, and the snapshot request and answer between
+``akb_rc_bu`` and ``akb_rc_fb``.
+
+Stream tables
+-------------
+
+Every table is one ``akb_ram_sp`` of ``NUM_STREAMS`` words. The platform's
+RAM macros have a single port, so each table has one writer and, where it has
+two clients, an arbiter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Unit
+     - Writer
+     - Readers and arbitration
+   * - configuration
+     - ``akb_rc_ctx``
+     - register commands (COMMIT)
+     - the engine, once per job, and the register block (COMMIT and READ);
+       a register request is granted in the first cycle the engine does not
+       use the port, and the engine uses it one cycle per job
+   * - model
+     - ``akb_rc_ctx``
+     - the engine
+     - the engine only
+   * - progress
+     - ``akb_rc_bu``
+     - basic-unit control
+     - basic-unit control only
+   * - AQ
+     - ``akb_rc_aq``
+     - the AQ unit
+     - the AQ unit only
+   * - picture sums
+     - ``akb_rc_fb``
+     - the feedback unit
+     - the feedback unit, for its own slice retirements and for snapshots
+
+The progress, AQ and picture-sum tables have one client each, so they sit in
+the unit that owns them instead of behind the engine's arbiter. None of the
+tables is reset. Each unit that keeps state across pictures in a table also
+keeps per-stream flops that are reset: the engine compares a per-stream
+acknowledge toggle with the INIT toggle of the register block (a difference
+means the state is fresh), the AQ unit a valid flop per stored mean, and the
+feedback unit a valid flop per picture-sum word.
+
+Ordering rules and how they hold
+--------------------------------
+
+Two pictures of one stream can be live at once, so nothing per stream holds
+the sums of "the current picture". A picture's issue sums are added up in the
+AQ table between its slices and leave in the issue sums queue after its last
+slice. Its feedback sums are kept in the picture-sum word tagged with the
+picture's ``pic_seq``, and leave in its completion job. The engine never reads
+either from a table.
+
+The engine takes completion jobs before plans, and a plan starts only in a
+cycle where the completion queue is empty and the feedback unit is settled
+(no record half processed). The position it samples then counts exactly the
+records whose completion jobs are in the model. The plan also reports the
+stream's completion count, which a reference model uses to find the state.
+
+The two-picture wait sits in the request unit, ahead of the engine, so it
+can never hold a completion job. ABANDON and FLUSH_ALL are served even while
+that wait holds a request, because they may be what releases it.
+
+Timing plan
+-----------
+
+The clock is 480 MHz (2.08 ns). LOG2 and EXP2 are a leading-one search, a
+shift and a 64-entry table, each given a register stage on both sides by its
+user. The engine has one pipelined multiplier and a sequential divider for
+``DIVR`` and the mean QP, whose quotients are short. Basic-unit decisions are
+a chain of registered steps. The in-flight queue is in flops, and the feedback
+unit registers the match of a record against all entries before it acts on
+it.
+
+Budgets (measured figures are in the README):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Budget
+   * - plan, from job to answer, engine idle
+     - 40 cycles
+   * - completion job
+     - 40 cycles
+   * - basic-unit decision, snapshot included
+     - 16 cycles
+   * - slice QP after its request beat
+     - 128 cycles
