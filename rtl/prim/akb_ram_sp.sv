@@ -1,28 +1,53 @@
 // Single-port RAM wrapper
 //
 // Arrays of up to 4,096 bits are built from flops. Larger arrays are tiled
-// from the ASAP7 fakeram macros, padding the width to 256 bits and the depth
-// to the macro depth, with the upper address bits selecting a row of macros.
+// from the ASAP7 fakeram macros, with the upper address bits selecting a row
+// of macros. Arrays up to 128 bits wide use the narrow macros (128x64 when
+// 128 words are enough, else 256x32 or 256x34, whichever needs fewer
+// columns), and wider ones pad the width to 256 bits.
 module akb_ram_sp #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 256
+    parameter  int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH = 256,
+    // one address bit for a single word, so the port keeps a legal range
+    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic                     clk_i,
-    input  logic                     en_i,
-    input  logic                     we_i,
-    input  logic [$clog2(DEPTH)-1:0] addr_i,
-    input  logic [        WIDTH-1:0] wdata_i,
-    output logic [        WIDTH-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             en_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    output logic [WIDTH-1:0] rdata_o
 );
 
   `include "akb_assert.svh"
 
+  typedef enum int unsigned {
+    MACRO_64X256,
+    MACRO_256X256,
+    MACRO_128X64,
+    MACRO_256X32,
+    MACRO_256X34
+  } macro_e;
+
   localparam int unsigned FlopLimit = 4096;
+  localparam int unsigned NarrowLimit = 128;
   localparam bit UseFlops = (DEPTH * WIDTH) <= FlopLimit;
 
+  // macro choice
+  localparam int unsigned Columns32 = (WIDTH + 31) / 32;
+  localparam int unsigned Columns34 = (WIDTH + 33) / 34;
+  localparam macro_e Macro =
+      (WIDTH > NarrowLimit) ? ((DEPTH <= 64) ? MACRO_64X256 : MACRO_256X256) :
+      (DEPTH <= 128) ? MACRO_128X64 :
+      (Columns34 < Columns32) ? MACRO_256X34 : MACRO_256X32;
+
   // macro geometry
-  localparam int unsigned MacroWidth = 256;
-  localparam int unsigned MacroDepth = (DEPTH <= 64) ? 64 : 256;
+  localparam int unsigned MacroWidth =
+      (Macro == MACRO_128X64) ? 64 :
+      (Macro == MACRO_256X32) ? 32 :
+      (Macro == MACRO_256X34) ? 34 : 256;
+  localparam int unsigned MacroDepth =
+      (Macro == MACRO_64X256) ? 64 : (Macro == MACRO_128X64) ? 128 : 256;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
@@ -81,7 +106,7 @@ module akb_ram_sp #(
       assign row_en = en_i && (row == RowWidth'(r));
 
       for (genvar c = 0; c < Columns; c++) begin : g_col
-        if (MacroDepth == 64) begin : g_64
+        if (Macro == MACRO_64X256) begin : g_64
           fakeram7_64x256 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
@@ -90,8 +115,35 @@ module akb_ram_sp #(
               .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
               .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth])
           );
-        end else begin : g_256
+        end else if (Macro == MACRO_256X256) begin : g_256
           fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Macro == MACRO_128X64) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth])
+          );
+        end else if (Macro == MACRO_256X34) begin : g_256x34
+          fakeram7_256x34 u_macro (
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_row[r][c*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
               .clk    (clk_i),
               .ce_in  (row_en),
               .we_in  (we_i),
