@@ -778,7 +778,9 @@ effect; a write updates only the bytes whose ``pstrb_i`` bit is set;
 
 Counters are 32 bits and wrap. A write sets a counter's value (strobed bytes
 only), so a test can start one near its wrap; an event in the same cycle
-counts after the write. ERR_FIRST clears when a write leaves ERR all zero.
+counts after the write. Events are registered before they count, so a counter
+shows an event one cycle after it happens at the port. ERR_FIRST clears when
+a write leaves ERR all zero.
 
 Stream configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -830,9 +832,11 @@ Commands
 ~~~~~~~~
 
 A write to CMD runs one command on one stream and holds ``pready_o`` low
-until it is done. A refused command completes with ``pslverr_o``, sets ERR
-CMD_REFUSED and changes nothing. Every command with ``stream >=
-NUM_STREAMS``, and ops 0, 6 and 7, are refused.
+until it is done. The op and stream are the strobed bytes of the write over
+the last command's values. A refused command completes with ``pslverr_o``,
+sets ERR CMD_REFUSED (with the command's stream in ERR_FIRST) and changes
+nothing. Every command with ``stream >= NUM_STREAMS``, and ops 0, 6 and 7, are
+refused.
 
 .. list-table::
    :header-rows: 1
@@ -864,11 +868,14 @@ NUM_STREAMS``, and ops 0, 6 and 7, are refused.
      - Copies the stream's configuration to CFG0 to CFG11 and its generation
        to CFG_GEN. Refused for a stream never committed.
 
-A command is bounded in time: COMMIT, INIT and READ complete within 16 cycles
-of the access, ABANDON within ``SLICES_IN_FLIGHT + 16`` and FLUSH_ALL within
-``NUM_STREAMS + SLICES_IN_FLIGHT + 16``. Entries of a slice still issuing are
-marked too; they retire once their last QP and sums are out. A request taken
-after the command is not affected.
+COMMIT, INIT and READ complete within 16 cycles of the access. ABANDON and
+FLUSH_ALL first wait until a request that the request unit has checked is
+dispatched (a first slice still waiting for its plan or for the two-picture
+rule does not hold them), then mark and close. While they run, ``req_axis``
+takes no request, and a request taken in the cycle of the access is ordered
+before the command. Entries of a slice still issuing are marked too; they
+retire once their last QP and sums are out. A request taken after the command
+is not affected.
 
 Reset
 -----
