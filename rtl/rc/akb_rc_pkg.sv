@@ -417,6 +417,42 @@ package akb_rc_pkg;
   } rc_comp_job_t;
 
   // ---------------------------------------------------------------------
+  // Model table word of akb_rc_ctx
+
+  localparam int unsigned NmW = 32;
+
+  // rate model of one picture type
+  typedef struct packed {
+    log_t               complexity;           // L
+    logic               complexity_valid;     // Lv
+    logic [ActLogW-1:0] activity;             // A
+    logic               activity_valid;       // Av
+    qp_t                last_qp;
+    logic               last_valid;
+    logic [NmW-1:0]     nonmb;                // NM
+    logic               nonmb_valid;          // NMv
+  } rc_type_model_t;
+
+  // a picture in flight between its plan and its completion
+  typedef struct packed {
+    logic [BitsW-1:0]   target;
+    pic_type_e          pic_type;
+    logic [ExtraW-1:0]  extra_bits;
+    logic               pic_act_valid;
+    logic [ActLogW-1:0] pic_act;
+  } rc_slot_t;
+
+  // the model of one stream; slot 0 is the oldest picture
+  typedef struct packed {
+    rc_type_model_t [2:0]   types;
+    logic signed [CpbW-1:0] cpb;
+    logic signed [CpbW-1:0] debt;
+    logic [CompW-1:0]       completions;
+    rc_slot_t [1:0]         slots;
+    logic [1:0]             slot_count;
+  } rc_model_t;
+
+  // ---------------------------------------------------------------------
   // Fixed-point helpers shared by the units
 
   // QpBdOffsetY from the configured bit depth code
