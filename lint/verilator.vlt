@@ -1,6 +1,11 @@
 `verilator_config
 // Lint waivers, each with its reason
 
+// The lint judges the two-bit register of the reset synchronizer as one
+// signal. Its first stage feeds the second on the clock, and the second stage
+// is the asynchronous reset of every flop of Akebia-RC.
+lint_off -rule SYNCASYNCNET -file "*rtl/prim/akb_rst_sync.sv" -match "*'akb_rc.u_rst_sync.sync_q'*"
+
 // The tuser flag keeps the name the interface specification gives it
 // (abort). Verilator renames C++ words in the model it writes, so the clash
 // it warns of cannot occur.
