@@ -52,7 +52,7 @@ module akb_rc_ctx
 
   `include "akb_assert.svh"
 
-  localparam int unsigned AddrW = $clog2(NUM_STREAMS);
+  localparam int unsigned AddrW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned CfgEntryW = $bits(rc_cfg_entry_t);
   localparam int unsigned ModelW = $bits(rc_model_t);
 

@@ -68,6 +68,8 @@ module akb_rc_regs
   localparam int unsigned NumCounters = 7;
   localparam int unsigned NumErrSources = 6;
   localparam int unsigned IfqCountW = $clog2(SLICES_IN_FLIGHT + 1);
+  // per-stream flops are indexed with the stream number cut to their size
+  localparam int unsigned IdxW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   typedef enum logic [2:0] {
     CNT_REQUESTS   = 3'd0,
@@ -220,7 +222,7 @@ module akb_rc_regs
 
   assign cmd_access = access && pwrite_i && (paddr_i == RC_REG_CMD);
   assign cmd_start = cmd_access && (step_q == STEP_IDLE);
-  assign cmd_committed = cfg_valid_q[cmd_stream_q];
+  assign cmd_committed = cfg_valid_q[IdxW'(cmd_stream_q)];
   assign cmd_bad = (32'(cmd_stream_q) >= NUM_STREAMS) || (cmd_op_q == CMD_NONE) ||
       (cmd_op_q > CMD_READ);
 
@@ -314,10 +316,10 @@ module akb_rc_regs
 
       // the first commit makes the state fresh, as INIT does
       if (write_done) begin
-        cfg_valid_q[cmd_stream_q] <= 1'b1;
+        cfg_valid_q[IdxW'(cmd_stream_q)] <= 1'b1;
       end
       if ((write_done && !cmd_committed) || init_done) begin
-        init_toggle_q[cmd_stream_q] <= !init_toggle_q[cmd_stream_q];
+        init_toggle_q[IdxW'(cmd_stream_q)] <= !init_toggle_q[IdxW'(cmd_stream_q)];
       end
     end
   end

@@ -68,6 +68,8 @@ module akb_rc_req
   localparam qp_t ErrorQp = QpW'(26);
   localparam logic [1:0] MaxInFlight = 2'd2;
   localparam stream_t LastStream = StreamW'(NUM_STREAMS - 1);
+  // per-stream flops are indexed with the stream number cut to their size
+  localparam int unsigned IdxW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   typedef enum logic [2:0] {
     REQ_IDLE,
@@ -138,9 +140,9 @@ module akb_rc_req
   logic const_error;
 
   assign stream_ok = 32'(req_q.stream) < NUM_STREAMS;
-  assign committed = stream_ok && cfg_valid_i[req_q.stream];
-  assign stream_open = stream_ok && open_q[req_q.stream];
-  assign in_flight = issued_q[req_q.stream] - done_count_i[req_q.stream];
+  assign committed = stream_ok && cfg_valid_i[IdxW'(req_q.stream)];
+  assign stream_open = stream_ok && open_q[IdxW'(req_q.stream)];
+  assign in_flight = issued_q[IdxW'(req_q.stream)] - done_count_i[IdxW'(req_q.stream)];
 
   assign slice_end = {1'b0, req_q.first_mb} + {1'b0, req_q.slice_mbs};
   assign range_bad = (req_q.pic_mbs == '0) || (req_q.slice_mbs == '0) ||
@@ -254,9 +256,9 @@ module akb_rc_req
           plan_q.qp <= ErrorQp;
           err_q     <= '{valid: 1'b1, code: check_code, stream: req_q.stream};
         end else if (req_q.first_slice) begin
-          pic_seq_q <= issued_q[req_q.stream];
+          pic_seq_q <= issued_q[IdxW'(req_q.stream)];
         end else begin
-          pic_seq_q <= issued_q[req_q.stream] - 2'd1;
+          pic_seq_q <= issued_q[IdxW'(req_q.stream)] - 2'd1;
         end
       end
 
@@ -298,7 +300,7 @@ module akb_rc_req
   // ---------------------------------------------------------------------------
   // ABANDON and FLUSH_ALL
   // ---------------------------------------------------------------------------
-  assign close_open = (32'(close_stream_q) < NUM_STREAMS) && open_q[close_stream_q];
+  assign close_open = (32'(close_stream_q) < NUM_STREAMS) && open_q[IdxW'(close_stream_q)];
   assign synthetic_push = (abandon_state_q == ABANDON_CLOSE) && close_open && push_ready;
   assign close_next = (abandon_state_q == ABANDON_CLOSE) && (!close_open || push_ready);
   assign mark_valid = (abandon_state_q == ABANDON_MARK);
@@ -352,14 +354,14 @@ module akb_rc_req
     end else begin
       if (dispatch && !error_q) begin
         if (req_q.first_slice) begin
-          open_q[req_q.stream]   <= !req_q.last_slice;
-          issued_q[req_q.stream] <= issued_q[req_q.stream] + 2'd1;
+          open_q[IdxW'(req_q.stream)]   <= !req_q.last_slice;
+          issued_q[IdxW'(req_q.stream)] <= issued_q[IdxW'(req_q.stream)] + 2'd1;
         end else if (req_q.last_slice) begin
-          open_q[req_q.stream] <= 1'b0;
+          open_q[IdxW'(req_q.stream)] <= 1'b0;
         end
       end
       if (synthetic_push) begin
-        open_q[close_stream_q] <= 1'b0;
+        open_q[IdxW'(close_stream_q)] <= 1'b0;
       end
     end
   end
@@ -370,7 +372,7 @@ module akb_rc_req
       busy_q <= 1'b0;
     end else begin
       busy_q <= ((32'(query_stream_i) < NUM_STREAMS) &&
-                 (open_q[query_stream_i] || issued_q[query_stream_i] != done_count_i[query_stream_i])) ||
+                 (open_q[IdxW'(query_stream_i)] || issued_q[IdxW'(query_stream_i)] != done_count_i[IdxW'(query_stream_i)])) ||
           (req_state_q != REQ_IDLE && req_q.stream == query_stream_i);
     end
   end
@@ -394,7 +396,7 @@ module akb_rc_req
 
   assign synthetic_entry = '{
           stream: close_stream_q,
-          pic_seq: issued_q[close_stream_q] - 2'd1,
+          pic_seq: issued_q[IdxW'(close_stream_q)] - 2'd1,
           first_mb: '0,
           slice_mbs: '0,
           first_slice: 1'b0,
