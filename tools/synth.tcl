@@ -39,16 +39,20 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 20 -format end > $out_dir/worst_ends.txt
 report_checks -path_count 20 > $out_dir/worst_paths.txt
 
-# Critical loops, by register name. A '?' stands for the separator, which is
-# a dot in flattened levels and a slash at kept module borders.
-set bae {*u_cabac_bae?u_core?}
-set ctx {*u_cabac_ctx?}
-set loops [list \
-  bae_range "${bae}range_q*" "${bae}range_q*" \
-  bae_low "${bae}low_q*" "${bae}low_q*" \
-  ctx_forward "${ctx}written_state_q*" "${ctx}written_state_q*" \
-  ctx_write "${ctx}update_read_q*" "${ctx}ctx_q*" \
-  ctx_read "${ctx}ctx_q*" "${ctx}update_read_q*"]
+# Critical loops of the encoder, by register name. A '?' stands for the
+# separator, which is a dot in flattened levels and a slash at kept module
+# borders. Akebia-RC has no single-cycle loop that is planned around.
+set loops {}
+if {$top eq "akb_ec"} {
+  set bae {*u_cabac_bae?u_core?}
+  set ctx {*u_cabac_ctx?}
+  set loops [list \
+    bae_range "${bae}range_q*" "${bae}range_q*" \
+    bae_low "${bae}low_q*" "${bae}low_q*" \
+    ctx_forward "${ctx}written_state_q*" "${ctx}written_state_q*" \
+    ctx_write "${ctx}update_read_q*" "${ctx}ctx_q*" \
+    ctx_read "${ctx}ctx_q*" "${ctx}update_read_q*"]
+}
 foreach {name from to} $loops {
   set starts [get_cells -hierarchical -quiet $from]
   set ends [get_cells -hierarchical -quiet $to]

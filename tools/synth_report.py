@@ -192,8 +192,11 @@ def main():
     for path in paths(read(out_dir, "worst_paths.txt"), "worst_paths.txt"):
         print(f"{path['slack']:9.1f} {path['levels']:4d}  {path['start']} -> {path['end']}")
 
-    print("\nCritical loops (worst path of each)")
-    for name, label in LOOPS.items():
+    # only the encoder has loops planned around
+    loops = LOOPS if top == "akb_ec" else {}
+    if loops:
+        print("\nCritical loops (worst path of each)")
+    for name, label in loops.items():
         path = paths(read(out_dir, f"loop_{name}.txt"), f"loop_{name}.txt")[0]
         print(f"{path['slack']:9.1f} {path['levels']:4d}  {label}: "
               f"{path['start']} -> {path['end']}")
