@@ -223,7 +223,9 @@ test_of() {
     fi
   done
   case $unit in
-    rc_*) echo "$top_test" ;;
+    rc_regs) echo rc/errors ;;
+    rc_fb | rc_inflight) echo rc/lost_slices ;;
+    rc_*) echo rc/mix ;;
     regs) echo tb/regs ;;
     ingress*) echo tb/error_all ;;
     cabac_* | res_router) echo tb/cabac_mix ;;

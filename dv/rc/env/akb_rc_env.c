@@ -1,0 +1,1246 @@
+/* Scenario generator, content model and encoder model of the Akebia-RC testbench */
+#include "akb_rc_env.h"
+
+#include <ctype.h>
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../model/akb_rc_tables.h"
+
+#ifndef M_PI
+#define M_PI 3.14159265358979323846
+#endif
+
+#define MAX_STREAMS 256
+#define MAX_KEYS 128
+#define MAX_ACTIONS 64
+#define MAX_TARGETS 1024
+#define STRAY_STREAM 255
+
+enum { LOSS_NONE, LOSS_RECORDS, LOSS_SLICE_RECORD, LOSS_ABORT, LOSS_MBCOUNT };
+enum { MODE_CQP = 0, MODE_CBR = 1, MODE_VBR = 2 };
+enum { PIC_I = 0, PIC_P = 1, PIC_B = 2 };
+enum { GOP_IPPP, GOP_IBBP, GOP_INTRA };
+
+/* ---------------------------------------------------------------------- */
+/* random numbers */
+
+static uint64_t rng_state;
+
+static uint64_t rng_next(void)
+{
+    uint64_t z = (rng_state += 0x9E3779B97F4A7C15ull);
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+    return z ^ (z >> 31);
+}
+
+static double rng_unit(void)
+{
+    return (double)(rng_next() >> 11) / 9007199254740992.0;
+}
+
+static int rng_range(int lo, int hi)
+{
+    if (hi <= lo) return lo;
+    return lo + (int)(rng_next() % (uint64_t)(hi - lo + 1));
+}
+
+static int rng_pct(int pct)
+{
+    return pct > 0 && (int)(rng_next() % 100) < pct;
+}
+
+/* rate in events per thousand */
+static int rng_permille(int rate)
+{
+    return rate > 0 && (int)(rng_next() % 1000) < rate;
+}
+
+static double rng_gauss(void)
+{
+    double u = rng_unit() + 1e-12;
+    double v = rng_unit();
+    return sqrt(-2.0 * log(u)) * cos(2.0 * M_PI * v);
+}
+
+/* ---------------------------------------------------------------------- */
+/* case file */
+
+typedef struct {
+    char key[48];
+    char value[208];
+} rc_key;
+
+static rc_key keys[MAX_KEYS];
+static int key_count;
+
+static const char *case_value(const char *key)
+{
+    for (int i = 0; i < key_count; i++)
+        if (strcmp(keys[i].key, key) == 0) return keys[i].value;
+    return NULL;
+}
+
+static int case_int(const char *key, int dflt)
+{
+    const char *v = case_value(key);
+    return v ? atoi(v) : dflt;
+}
+
+/* "a..b" or a single value */
+static void case_range(const char *key, int dlo, int dhi, int *lo, int *hi)
+{
+    const char *v = case_value(key);
+    const char *dots;
+    *lo = dlo;
+    *hi = dhi;
+    if (!v) return;
+    *lo = *hi = atoi(v);
+    dots = strstr(v, "..");
+    if (dots) *hi = atoi(dots + 2);
+    if (*hi < *lo) *hi = *lo;
+}
+
+static int case_draw(const char *key, int dlo, int dhi)
+{
+    int lo, hi;
+    case_range(key, dlo, dhi, &lo, &hi);
+    return rng_range(lo, hi);
+}
+
+/* one word of a space-separated list, drawn at random */
+static int case_pick(const char *key, const char *dflt, char *out, int size)
+{
+    const char *v = case_value(key);
+    char words[16][32];
+    int n = 0;
+    const char *p;
+    if (!v) v = dflt;
+    p = v;
+    while (*p && n < 16) {
+        int len = 0;
+        while (*p && isspace((unsigned char)*p)) p++;
+        while (*p && !isspace((unsigned char)*p) && len < 31) words[n][len++] = *p++;
+        words[n][len] = 0;
+        if (len) n++;
+    }
+    if (n == 0) return 0;
+    snprintf(out, size, "%s", words[rng_next() % n]);
+    return 1;
+}
+
+static int case_has_word(const char *key, const char *word)
+{
+    const char *v = case_value(key);
+    size_t len = strlen(word);
+    while (v && *v) {
+        while (*v && isspace((unsigned char)*v)) v++;
+        if (strncmp(v, word, len) == 0 && (v[len] == 0 || isspace((unsigned char)v[len]))) return 1;
+        while (*v && !isspace((unsigned char)*v)) v++;
+    }
+    return 0;
+}
+
+static int load_case(const char *path)
+{
+    FILE *f = fopen(path, "r");
+    char line[512];
+    if (!f) return -1;
+    key_count = 0;
+    while (fgets(line, sizeof line, f)) {
+        char *hash = strchr(line, '#');
+        char *eq, *k, *v, *end;
+        if (hash) *hash = 0;
+        eq = strchr(line, '=');
+        if (!eq) continue;
+        *eq = 0;
+        k = line;
+        v = eq + 1;
+        while (isspace((unsigned char)*k)) k++;
+        end = k + strlen(k);
+        while (end > k && isspace((unsigned char)end[-1])) *--end = 0;
+        while (isspace((unsigned char)*v)) v++;
+        end = v + strlen(v);
+        while (end > v && isspace((unsigned char)end[-1])) *--end = 0;
+        if (!*k || key_count == MAX_KEYS) continue;
+        snprintf(keys[key_count].key, sizeof keys[0].key, "%s", k);
+        snprintf(keys[key_count].value, sizeof keys[0].value, "%s", v);
+        key_count++;
+    }
+    fclose(f);
+    return 0;
+}
+
+/* ---------------------------------------------------------------------- */
+/* fixed-point helpers of the rate model */
+
+static int rc_log2(uint64_t x)
+{
+    int p = 0;
+    unsigned idx;
+    if (x == 0) x = 1;
+    while ((x >> p) > 1) p++;
+    idx = p >= 6 ? (unsigned)(x >> (p - 6)) & 63 : (unsigned)(x << (6 - p)) & 63;
+    return 256 * p + (int)akb_rc_log2_table[idx];
+}
+
+static int clampi(int x, int lo, int hi)
+{
+    return x < lo ? lo : x > hi ? hi : x;
+}
+
+/* ---------------------------------------------------------------------- */
+/* stream configuration */
+
+typedef struct {
+    int enable, mode, bit_depth, bu_step, bu_tol, bu_size;
+    uint32_t rate_bits, peak_bits, cpb_size, cpb_init;
+    int tmin, max_dqp;
+    int ratio[3];
+    int alpha, smooth, act_weight, gain, aq_strength, aq_limit, vbr_decay;
+    int qp_min[3], qp_max[3], qp_const[3], qp_init[3];
+} rc_cfg;
+
+static void cfg_pack(const rc_cfg *c, uint32_t *w)
+{
+    w[0] = (uint32_t)(c->enable & 1) | (uint32_t)(c->mode & 3) << 1 | (uint32_t)(c->bit_depth & 3) << 3 |
+           (uint32_t)(c->bu_step & 7) << 5 | (uint32_t)(c->bu_tol & 255) << 8 | (uint32_t)(c->bu_size & 0xFFFF) << 16;
+    w[1] = c->rate_bits;
+    w[2] = c->peak_bits;
+    w[3] = c->cpb_size;
+    w[4] = c->cpb_init;
+    w[5] = (uint32_t)(c->tmin & 0xFFFFFF) | (uint32_t)(c->max_dqp & 63) << 24;
+    w[6] = (uint32_t)(c->ratio[0] & 0xFFF) | (uint32_t)(c->ratio[1] & 0xFFF) << 12;
+    w[7] = (uint32_t)(c->ratio[2] & 0xFFF) | (uint32_t)(c->alpha & 0x3FF) << 12 | (uint32_t)(c->smooth & 0x1FF) << 22;
+    w[8] = (uint32_t)(c->act_weight & 0x1FF) | (uint32_t)(c->gain & 0x1FF) << 9 | (uint32_t)(c->aq_strength & 63) << 18 |
+           (uint32_t)(c->aq_limit & 15) << 24 | (uint32_t)(c->vbr_decay & 15) << 28;
+    for (int t = 0; t < 3; t++)
+        w[9 + t] = (uint32_t)(c->qp_min[t] & 127) | (uint32_t)(c->qp_max[t] & 127) << 8 |
+                   (uint32_t)(c->qp_const[t] & 127) << 16 | (uint32_t)(c->qp_init[t] & 127) << 24;
+}
+
+static int qp_offset(int bit_depth)
+{
+    return bit_depth == 0 ? 0 : bit_depth == 1 ? 6 : 12;
+}
+
+static int cfg_clip(const rc_cfg *c, int t, int q)
+{
+    int lo = c->qp_min[t] > -qp_offset(c->bit_depth) ? c->qp_min[t] : -qp_offset(c->bit_depth);
+    int hi = c->qp_max[t] < 51 ? c->qp_max[t] : 51;
+    if (hi < lo) hi = lo;
+    return clampi(q, lo, hi);
+}
+
+/* ---------------------------------------------------------------------- */
+/* streams and pictures */
+
+typedef struct {
+    uint32_t pic_bits, stuffing, target;
+    int64_t cpb;
+    int underflow, lost;
+} rc_pic_report;
+
+typedef struct {
+    int id;
+    int in_use;           /* a stream of the scenario */
+    int lossy;            /* may lose records, so it is never waited for */
+    int committed;        /* since the last reset */
+    int gen;
+    rc_cfg cfg;
+    rc_cfg first_cfg;
+    int width, height, pic_mbs;
+    int gop, gop_length, b_frames, idr_period;
+    int pictures_left;
+    int pic_index;        /* pictures started since the stream began */
+    int gop_pos;
+    double cplx[3];       /* bits per macroblock at QP 4 by type */
+    double scene;
+    double drift;         /* log2 of the slow change of the content */
+
+    /* the open picture */
+    int open;
+    int pic_type, idr, pic_act_valid, pic_act, extra_bits;
+    int slices, slice_index;
+    int *slice_first, *slice_count;
+    uint32_t *act;        /* activity beat of each macroblock */
+    float *mb_cplx;
+
+    /* counts since the last reset */
+    long requests, answers, opened, reports, live;
+
+    /* figures */
+    int dirty;
+    int exact_checked, exact_failed;
+    rc_pic_report *log;
+    int log_count, log_size;
+} rc_stream;
+
+static rc_stream streams[MAX_STREAMS];
+static int stream_count;
+static int num_streams = 256;
+static int slices_in_flight = 32;
+static int fps = 30;
+static int uncommitted_stream = -1;
+static int disabled_stream = -1;
+static long untaken_per_stream[MAX_STREAMS];
+static long requests_by_number[MAX_STREAMS];
+static long answers_by_number[MAX_STREAMS];
+
+/* ---------------------------------------------------------------------- */
+/* slices from request to their last record */
+
+typedef struct {
+    int stream;              /* request stream number */
+    int env_stream;          /* index in streams, or -1 */
+    uint32_t req[4];
+    int first_mb, slice_mbs, pic_mbs, pic_type;
+    int error, opens;
+    int act_beats;
+    uint32_t *act;
+    float *cplx;
+    int8_t *qp;
+    int act_sent, qp_seen, qp_done;
+    int loss, dropped;
+    int exact_qp;            /* expected QP of a constant-QP check, or -999 */
+    int big;
+    int64_t release;
+    /* record emission */
+    int strays;
+    uint64_t stray[3];
+    int rec_index;
+    uint32_t bit_sum;
+    int mb_sent;
+} rc_slice;
+
+static rc_slice **ring;
+static long ring_base, ring_count, ring_size;
+static long taken_seq, act_seq, qp_seq, rec_seq;
+static int64_t now_cycle, last_release;
+
+static rc_slice *slice_at(long seq)
+{
+    return ring[seq - ring_base];
+}
+
+static void slice_push(rc_slice *s)
+{
+    long used = ring_count - ring_base;
+    if (used == ring_size) {
+        ring_size = ring_size ? 2 * ring_size : 256;
+        ring = realloc(ring, sizeof *ring * ring_size);
+    }
+    ring[used] = s;
+    ring_count++;
+}
+
+static void slice_free(rc_slice *s)
+{
+    free(s->act);
+    free(s->cplx);
+    free(s->qp);
+    free(s);
+}
+
+/* drop slices whose records are all out */
+static void ring_compact(void)
+{
+    long keep = rec_seq < act_seq ? rec_seq : act_seq;
+    long done;
+    if (keep > taken_seq) keep = taken_seq;
+    done = keep - ring_base;
+    if (done < 64) return;
+    for (long i = 0; i < done; i++) slice_free(ring[i]);
+    memmove(ring, ring + done, sizeof *ring * (ring_count - keep));
+    ring_base = keep;
+}
+
+static void ring_clear(void)
+{
+    for (long i = ring_base; i < ring_count; i++) slice_free(slice_at(i));
+    ring_base = ring_count = taken_seq = act_seq = qp_seq = rec_seq = 0;
+}
+
+/* ---------------------------------------------------------------------- */
+/* action queue */
+
+typedef struct {
+    int kind;
+    uint32_t data[4];
+    uint32_t cfg[12];
+    int arg0, arg1;
+    rc_slice *slice;
+} rc_action;
+
+static rc_action actions[MAX_ACTIONS];
+static int action_head, action_count;
+static int finished;
+static int any_lossy;
+
+static rc_action *action_push(int kind, int arg0, int arg1)
+{
+    rc_action *a = &actions[(action_head + action_count) % MAX_ACTIONS];
+    memset(a, 0, sizeof *a);
+    a->kind = kind;
+    a->arg0 = arg0;
+    a->arg1 = arg1;
+    action_count++;
+    return a;
+}
+
+/* ---------------------------------------------------------------------- */
+/* configuration of a stream */
+
+static void draw_cfg(rc_stream *st, rc_cfg *c)
+{
+    char word[32];
+    int qd, qp_low, target_qp;
+    double w[3], n[3], scale, mix, bpm;
+    memset(c, 0, sizeof *c);
+    c->enable = 1;
+    c->mode = MODE_CBR;
+    if (case_pick("modes", "cqp cbr vbr", word, sizeof word))
+        c->mode = strcmp(word, "cqp") == 0 ? MODE_CQP : strcmp(word, "vbr") == 0 ? MODE_VBR : MODE_CBR;
+    c->bit_depth = case_draw("bit_depth", 0, 0);
+    qd = qp_offset(c->bit_depth);
+    c->bu_size = 0;
+    if (case_pick("bu_size", "0 row", word, sizeof word))
+        c->bu_size = strcmp(word, "row") == 0 ? st->width : atoi(word);
+    c->bu_step = case_draw("bu_step", 1, 2);
+    c->bu_tol = case_draw("bu_tol", 16, 64);
+
+    /* rate near a QP the content model reaches */
+    n[PIC_I] = 1;
+    n[PIC_P] = st->gop == GOP_INTRA ? 0 : st->gop_length > 0 ? st->gop_length - 1 : 60;
+    n[PIC_B] = 0;
+    if (st->gop == GOP_IBBP) {
+        n[PIC_B] = n[PIC_P] * st->b_frames / (st->b_frames + 1);
+        n[PIC_P] -= n[PIC_B];
+    }
+    w[PIC_I] = st->cplx[PIC_I] / st->cplx[PIC_P];
+    w[PIC_P] = 1.0;
+    w[PIC_B] = st->cplx[PIC_B] / st->cplx[PIC_P];
+    mix = (n[0] * w[0] + n[1] * w[1] + n[2] * w[2]) / (n[0] + n[1] + n[2]);
+    scale = 1.0 / mix;
+    if (st->gop == GOP_INTRA) scale = 1.0 / w[PIC_I];
+    for (int t = 0; t < 3; t++) c->ratio[t] = clampi((int)lround(256.0 * log2(w[t] * scale)), -2048, 2047);
+    target_qp = case_draw("target_qp", 24, 36);
+    bpm = st->cplx[PIC_P] * pow(2.0, -(target_qp - 4) / 6.0) * mix * 1.1;
+    c->rate_bits = (uint32_t)fmax(16.0, st->pic_mbs * bpm);
+    c->peak_bits = c->mode == MODE_VBR ? (uint32_t)((uint64_t)c->rate_bits * case_draw("peak_pct", 150, 200) / 100)
+                                       : c->rate_bits;
+    {
+        uint64_t size = (uint64_t)(c->mode == MODE_VBR ? c->peak_bits : c->rate_bits) * fps *
+                        case_draw("cpb_tenths", 5, 15) / 10;
+        uint64_t floor_size = (uint64_t)(c->mode == MODE_VBR ? c->peak_bits : c->rate_bits) * 2;
+        if (size < floor_size) size = floor_size;
+        if (size > 0xFFFFFFFFull) size = 0xFFFFFFFFull;
+        c->cpb_size = (uint32_t)size;
+        c->cpb_init = (uint32_t)(size * case_draw("cpb_init_pct", 40, 90) / 100);
+    }
+    c->tmin = clampi(st->pic_mbs * case_draw("tmin_per_mb", 1, 4), 0, 0xFFFFFF);
+    c->max_dqp = case_draw("max_dqp", 3, 10);
+    c->alpha = case_draw("alpha", 240, 272);
+    c->smooth = case_draw("smooth", 64, 160);
+    c->act_weight = case_draw("act_weight", 0, 256);
+    c->gain = case_draw("gain", 128, 256);
+    c->aq_strength = case_draw("aq_strength", 0, 24);
+    c->aq_limit = case_draw("aq_limit", 2, 8);
+    c->vbr_decay = case_draw("vbr_decay", 3, 6);
+    qp_low = case_draw("qp_low", -qd, -qd);
+    for (int t = 0; t < 3; t++) {
+        c->qp_min[t] = clampi(qp_low, -64, 51);
+        c->qp_max[t] = case_draw("qp_high", 51, 51);
+        c->qp_const[t] = clampi(case_draw("qp_const", 22, 36) + (t == PIC_B ? 2 : t == PIC_I ? -2 : 0), -qd, 51);
+        c->qp_init[t] = clampi(case_draw("qp_init", 26, 34), -qd, 51);
+    }
+}
+
+/* ---------------------------------------------------------------------- */
+/* pictures and their requests */
+
+static void pack_req(uint32_t *w, int stream, int type, int idr, int first, int last, int pav, int pic_act,
+                     int pic_mbs, int width, int first_mb, int slice_mbs, int extra_bits)
+{
+    w[0] = (uint32_t)(stream & 255) | (uint32_t)(type & 3) << 8 | (uint32_t)(idr & 1) << 10 |
+           (uint32_t)(first & 1) << 11 | (uint32_t)(last & 1) << 12 | (uint32_t)(pav & 1) << 13 |
+           (uint32_t)(pic_act & 0x1FFF) << 14;
+    w[1] = (uint32_t)(pic_mbs & 0x3FFFF) | (uint32_t)(width & 0x3FF) << 18;
+    w[2] = (uint32_t)(first_mb & 0x3FFFF) | (uint32_t)(slice_mbs & 0x3FFF) << 18;
+    w[3] = (uint32_t)((slice_mbs >> 14) & 15) | (uint32_t)(extra_bits & 0xFFFFFFF) << 4;
+}
+
+static uint32_t make_act(double level, int roi_rate, int bit_depth)
+{
+    int activity = clampi((int)lround(256.0 * pow(2.0, level)), 0, 65535);
+    int mode = 0, roi = 0;
+    if (rng_pct(roi_rate)) {
+        mode = rng_range(1, 3);
+        roi = mode == 2 ? rng_range(-qp_offset(bit_depth) - 2, 53) : rng_range(-8, 8);
+    }
+    if (rng_pct(2)) activity = rng_pct(50) ? 0 : 65535;
+    return (uint32_t)activity | (uint32_t)mode << 16 | (uint32_t)(roi & 127) << 18;
+}
+
+static void start_picture(rc_stream *st)
+{
+    int n = st->pic_mbs;
+    int slices, roi_rate = case_int("roi_pct", 5);
+    double spread = case_int("act_spread_pct", 80) / 100.0;
+    long act_sum = 0;
+
+    /* type in coding order */
+    if (st->gop == GOP_INTRA || st->gop_pos == 0) st->pic_type = PIC_I;
+    else if (st->gop == GOP_IBBP) st->pic_type = (st->gop_pos - 1) % (st->b_frames + 1) == 0 ? PIC_P : PIC_B;
+    else st->pic_type = PIC_P;
+    st->idr = st->pic_index == 0 || (st->idr_period > 0 && st->pic_index % st->idr_period == 0);
+    if (st->idr) {
+        st->pic_type = PIC_I;
+        st->gop_pos = 0;
+    }
+    st->gop_pos++;
+    if (st->gop_length > 0 && st->gop_pos >= st->gop_length) st->gop_pos = 0;
+
+    /* Scene cuts switch between two content levels; the drift around the
+       level pulls back toward it, so that a long stream stays codable. */
+    if (rng_pct(case_int("scene_cut_pct", 3))) {
+        double factor = case_draw("scene_cut_tenths", 30, 60) / 10.0;
+        st->scene = st->scene > 1.5 ? 1.0 : factor;
+    }
+    st->drift = 0.9 * st->drift + 0.1 * rng_gauss();
+    /* slices */
+    slices = clampi(case_draw("slices", 1, 2), 1, n);
+    free(st->slice_first);
+    free(st->slice_count);
+    st->slice_first = malloc(sizeof(int) * slices);
+    st->slice_count = malloc(sizeof(int) * slices);
+    {
+        int left = n;
+        for (int i = 0; i < slices; i++) {
+            int share = i == slices - 1 ? left : rng_range(1, left - (slices - 1 - i));
+            if (i < slices - 1 && rng_pct(50)) share = clampi(left / (slices - i), 1, left - (slices - 1 - i));
+            st->slice_first[i] = n - left;
+            st->slice_count[i] = share;
+            left -= share;
+        }
+    }
+    st->slices = slices;
+    st->slice_index = 0;
+
+    /* macroblocks */
+    free(st->act);
+    free(st->mb_cplx);
+    st->act = malloc(sizeof(uint32_t) * n);
+    st->mb_cplx = malloc(sizeof(float) * n);
+    for (int i = 0; i < n; i++) {
+        double g = spread * rng_gauss();
+        st->act[i] = make_act(g + 0.2 * rng_gauss(), roi_rate, st->cfg.bit_depth);
+        st->mb_cplx[i] = (float)(st->cplx[st->pic_type] * st->scene * pow(2.0, st->drift + 0.5 * g));
+        act_sum += rc_log2(st->act[i] & 0xFFFF);
+    }
+    st->pic_act_valid = rng_pct(case_int("pic_act_pct", 50));
+    st->pic_act = (int)(act_sum / n);
+    st->extra_bits = st->idr ? rng_range(200, 800) : rng_range(0, 64);
+    if (rng_pct(case_int("extra_pct", 0)))
+        st->extra_bits = (int)fmin((double)case_draw("extra_pct_of_rate", 20, 80) * st->cfg.rate_bits / 100.0, 0xFFFFFFF);
+    st->open = 1;
+    st->pic_index++;
+    st->pictures_left--;
+}
+
+static rc_slice *new_slice(int stream, rc_stream *st, int first_mb, int slice_mbs, int pic_mbs, int act_beats)
+{
+    rc_slice *s = calloc(1, sizeof *s);
+    s->stream = stream;
+    s->env_stream = st ? st->id : -1;
+    s->first_mb = first_mb;
+    s->slice_mbs = slice_mbs;
+    s->pic_mbs = pic_mbs;
+    s->act_beats = act_beats < 1 ? 1 : act_beats;
+    s->act = malloc(sizeof(uint32_t) * s->act_beats);
+    s->qp = calloc(s->act_beats, 1);
+    s->cplx = malloc(sizeof(float) * (slice_mbs > 0 ? slice_mbs : 1));
+    s->exact_qp = -999;
+    s->big = pic_mbs >= 64;
+    return s;
+}
+
+/* the next slice of an open picture */
+static void push_slice_request(rc_stream *st)
+{
+    int i = st->slice_index;
+    int first = st->slice_first[i], count = st->slice_count[i];
+    int beats = count;
+    rc_slice *s;
+    rc_action *a;
+
+    if (rng_permille(case_int("act_count_rate", 0))) beats = clampi(count + (rng_pct(50) ? -rng_range(1, 3) : rng_range(1, 3)), 1, count + 3);
+    s = new_slice(st->id, st, first, count, st->pic_mbs, beats);
+    s->pic_type = st->pic_type;
+    s->opens = i == 0;
+    for (int k = 0; k < beats; k++)
+        s->act[k] = k < count ? st->act[first + k] : make_act(rng_gauss(), 0, 0);
+    for (int k = 0; k < count; k++) s->cplx[k] = st->mb_cplx[first + k];
+    if (st->cfg.mode == MODE_CQP && st->cfg.aq_strength == 0)
+        s->exact_qp = cfg_clip(&st->cfg, st->pic_type, st->cfg.qp_const[st->pic_type]);
+    pack_req(s->req, st->id, st->pic_type, st->idr, i == 0, i == st->slices - 1, st->pic_act_valid, st->pic_act,
+             st->pic_mbs, st->width, first, count, st->extra_bits);
+
+    /* record faults */
+    if (st->lossy && rng_permille(case_int("lost_rate", 0))) s->loss = rng_pct(50) ? LOSS_RECORDS : LOSS_SLICE_RECORD;
+    else if (rng_permille(case_int("abort_rate", 0))) s->loss = LOSS_ABORT;
+    else if (rng_permille(case_int("mbcount_rate", 0))) s->loss = LOSS_MBCOUNT;
+
+    st->slice_index++;
+    if (st->slice_index == st->slices) st->open = 0;
+    a = action_push(RC_ACT_REQ, 0, st->id);
+    a->slice = s;
+}
+
+/* a request that the block must answer as an error slice */
+static void push_error_request(const char *name)
+{
+    rc_stream *st = &streams[rng_range(0, stream_count - 1)];
+    int stream = st->id, type = rng_range(0, 2), first = 1, last = 1;
+    int pic_mbs = st->pic_mbs, width = st->width, first_mb = 0, count = clampi(rng_range(1, 8), 1, st->pic_mbs);
+    rc_slice *s;
+    rc_action *a;
+
+    if (strcmp(name, "REQ_STREAM") == 0) {
+        if (num_streams >= STRAY_STREAM) return;
+        stream = rng_range(num_streams, STRAY_STREAM - 1);
+    } else if (strcmp(name, "REQ_TYPE") == 0) {
+        type = 3;
+    } else if (strcmp(name, "REQ_RANGE") == 0) {
+        switch (rng_range(0, 3)) {
+        case 0: pic_mbs = 0; break;
+        case 1: width = 0; break;
+        case 2: width = pic_mbs + 1; break;
+        default: first_mb = pic_mbs - count + 1; break;
+        }
+        if (rng_pct(30) && uncommitted_stream >= 0) stream = uncommitted_stream;
+    } else if (strcmp(name, "REQ_ORDER") == 0) {
+        /* a first slice inside an open picture, or a later slice outside one */
+        first = st->open;
+        last = rng_pct(50);
+        if (!st->open && rng_pct(50)) last = 1;
+    } else if (strcmp(name, "REQ_DISABLED") == 0) {
+        if (disabled_stream >= 0 && (uncommitted_stream < 0 || rng_pct(50))) stream = disabled_stream;
+        else if (uncommitted_stream >= 0) stream = uncommitted_stream;
+        else return;
+        pic_mbs = 16;
+        width = 4;
+        count = rng_range(1, 16);
+    } else {
+        return;
+    }
+    if (width > 1023) width = 1023;
+    s = new_slice(stream, NULL, first_mb, count, pic_mbs, count);
+    s->error = 1;
+    s->pic_type = type;
+    for (int k = 0; k < count; k++) {
+        s->act[k] = make_act(rng_gauss(), 20, 2);
+        s->cplx[k] = 300.0f;
+    }
+    pack_req(s->req, stream, type, 0, first, last, rng_pct(50), rng_range(0, 4095), pic_mbs, width, first_mb, count, 0);
+    a = action_push(RC_ACT_REQ, 0, stream);
+    a->slice = s;
+}
+
+/* ---------------------------------------------------------------------- */
+/* commands */
+
+static void push_commit(const rc_cfg *c, int stream)
+{
+    rc_action *a = action_push(RC_ACT_CMD, RC_OP_COMMIT, stream);
+    cfg_pack(c, a->cfg);
+}
+
+static void push_refused_command(void)
+{
+    rc_action *a;
+    int op = rng_range(0, 5), stream;
+    if (op == 0 || rng_pct(30)) {
+        op = rng_pct(50) ? 0 : rng_range(6, 7);
+        stream = rng_range(0, stream_count - 1);
+    } else if ((op == RC_OP_INIT || op == RC_OP_READ) && uncommitted_stream >= 0 && rng_pct(50)) {
+        stream = uncommitted_stream;
+    } else if (num_streams < 256) {
+        stream = rng_range(num_streams, 255);
+    } else {
+        op = 7;
+        stream = 0;
+    }
+    a = action_push(RC_ACT_CMD, op, stream);
+    a->data[0] = 1;
+}
+
+/* the block forgets the stream: it starts again with an IDR */
+static void restart_stream(rc_stream *st)
+{
+    st->open = 0;
+    st->pic_index = 0;
+    st->gop_pos = 0;
+}
+
+/* ---------------------------------------------------------------------- */
+/* scenario */
+
+static int any_active(void)
+{
+    for (int i = 0; i < stream_count; i++)
+        if (streams[i].open || streams[i].pictures_left > 0) return 1;
+    return 0;
+}
+
+static rc_stream *pick_stream(void)
+{
+    static int last = -1;
+    int n = 0, pick;
+
+    /* a wait for an idle block needs every picture closed first */
+    if (case_int("idle_between", 0))
+        for (int i = 0; i < stream_count; i++)
+            if (streams[i].open) return &streams[i];
+    if (last >= 0 && (streams[last].open || streams[last].pictures_left > 0) && rng_pct(case_int("burst_pct", 30)))
+        return &streams[last];
+    for (int i = 0; i < stream_count; i++)
+        if (streams[i].open || streams[i].pictures_left > 0) n++;
+    pick = rng_range(0, n - 1);
+    for (int i = 0; i < stream_count; i++) {
+        if (!(streams[i].open || streams[i].pictures_left > 0)) continue;
+        if (pick-- == 0) {
+            last = i;
+            return &streams[i];
+        }
+    }
+    return NULL;
+}
+
+static void plan_actions(void)
+{
+    rc_stream *st;
+    char word[32];
+
+    if (!any_active()) {
+        if (!finished) {
+            if (any_lossy) {
+                action_push(RC_ACT_WAIT, RC_WAIT_RECORDS, 0);
+                action_push(RC_ACT_CMD, RC_OP_FLUSH_ALL, 0);
+            }
+            action_push(RC_ACT_WAIT, RC_WAIT_ALL, 0);
+            finished = 1;
+        } else {
+            action_push(RC_ACT_DONE, 0, 0);
+        }
+        return;
+    }
+
+    /* injected errors and refused commands */
+    if (rng_permille(case_int("error_rate", 0)) && case_pick("errors", "", word, sizeof word)) {
+        push_error_request(word);
+        if (action_count) return;
+    }
+    if (rng_permille(case_int("bad_cmd_rate", 0))) {
+        push_refused_command();
+        return;
+    }
+    if (rng_permille(case_int("flush_rate", 0))) {
+        action_push(RC_ACT_CMD, RC_OP_FLUSH_ALL, 0);
+        for (int i = 0; i < stream_count; i++) {
+            streams[i].open = 0;
+            streams[i].dirty = 1;
+        }
+        return;
+    }
+
+    st = pick_stream();
+    if (!st->open) {
+        if (!st->lossy && rng_permille(case_int("commit_rate", 0))) {
+            rc_cfg c;
+            action_push(RC_ACT_WAIT, RC_WAIT_STREAM, st->id);
+            draw_cfg(st, &c);
+            if (rng_pct(case_int("disable_pct", 0))) c.enable = 0;
+            st->cfg = c;
+            st->gen++;
+            st->dirty = 1;
+            push_commit(&c, st->id);
+            if (!c.enable) {
+                /* a picture of a disabled stream: one error slice, then enabled again */
+                rc_action *a;
+                rc_slice *s = new_slice(st->id, NULL, 0, 1, st->pic_mbs, 1);
+                s->error = 1;
+                s->act[0] = make_act(0.0, 0, 0);
+                s->cplx[0] = 100.0f;
+                pack_req(s->req, st->id, PIC_P, 0, 1, 1, 0, 0, st->pic_mbs, st->width, 0, 1, 0);
+                a = action_push(RC_ACT_REQ, 0, st->id);
+                a->slice = s;
+                action_push(RC_ACT_WAIT, RC_WAIT_STREAM, st->id);
+                st->cfg.enable = 1;
+                st->gen++;
+                push_commit(&st->cfg, st->id);
+                return;
+            }
+        } else if (!st->lossy && rng_permille(case_int("init_rate", 0))) {
+            action_push(RC_ACT_WAIT, RC_WAIT_STREAM, st->id);
+            action_push(RC_ACT_CMD, RC_OP_INIT, st->id);
+            st->dirty = 1;
+        }
+        if (rng_permille(case_int("read_rate", 0))) {
+            rc_action *a = action_push(RC_ACT_CMD, RC_OP_READ, st->id);
+            cfg_pack(&st->cfg, a->cfg);
+            a->data[1] = (uint32_t)st->gen;
+        }
+        if (case_int("idle_between", 0)) action_push(RC_ACT_WAIT, RC_WAIT_ALL, 0);
+        start_picture(st);
+    } else {
+        if (rng_permille(case_int("abandon_rate", 0))) {
+            action_push(RC_ACT_CMD, RC_OP_ABANDON, st->id);
+            st->open = 0;
+            st->dirty = 1;
+            return;
+        }
+        if (rng_permille(case_int("init_busy_rate", 0))) {
+            rc_action *a = action_push(RC_ACT_CMD, RC_OP_INIT, st->id);
+            a->data[0] = 1;
+        }
+    }
+    push_slice_request(st);
+}
+
+static void setup_streams(void)
+{
+    char word[32];
+    int lossy_pct = case_int("lossy_pct", 0);
+
+    stream_count = clampi(case_int("streams", 1), 1, num_streams);
+    for (int i = 0; i < stream_count; i++) {
+        rc_stream *st = &streams[i];
+        memset(st, 0, sizeof *st);
+        st->id = i;
+        st->in_use = 1;
+        st->width = case_draw("width", 1, 8);
+        st->height = case_draw("height", 1, 4);
+        st->pic_mbs = st->width * st->height;
+        st->gop = GOP_IPPP;
+        if (case_pick("gop", "ippp ibbp intra", word, sizeof word))
+            st->gop = strcmp(word, "intra") == 0 ? GOP_INTRA : strcmp(word, "ibbp") == 0 ? GOP_IBBP : GOP_IPPP;
+        st->gop_length = case_draw("gop_length", 8, 30);
+        st->b_frames = case_draw("b_frames", 1, 3);
+        st->idr_period = case_draw("idr_period", 0, 0);
+        st->pictures_left = case_draw("pictures", 3, 6);
+        st->cplx[PIC_P] = case_draw("complexity", 150, 1500);
+        st->cplx[PIC_I] = st->cplx[PIC_P] * case_draw("i_tenths", 25, 60) / 10.0;
+        st->cplx[PIC_B] = st->cplx[PIC_P] * case_draw("b_tenths", 4, 8) / 10.0;
+        st->scene = 1.0;
+        st->lossy = rng_pct(lossy_pct);
+        any_lossy |= st->lossy;
+        st->dirty = st->lossy;
+        draw_cfg(st, &st->cfg);
+        st->first_cfg = st->cfg;
+    }
+    uncommitted_stream = -1;
+    disabled_stream = -1;
+    if (case_has_word("errors", "REQ_DISABLED") || case_int("uncommitted", 0)) {
+        if (stream_count + 1 < num_streams) {
+            uncommitted_stream = num_streams - 1 < STRAY_STREAM - 1 ? num_streams - 1 : STRAY_STREAM - 1;
+            disabled_stream = stream_count;
+        } else if (stream_count < num_streams) {
+            uncommitted_stream = stream_count;
+        }
+    }
+}
+
+static void push_initial_commits(void)
+{
+    for (int i = 0; i < stream_count; i++) {
+        streams[i].gen++;
+        push_commit(&streams[i].cfg, i);
+    }
+    if (disabled_stream >= 0) {
+        rc_cfg c = streams[0].cfg;
+        c.enable = 0;
+        push_commit(&c, disabled_stream);
+    }
+}
+
+/* ---------------------------------------------------------------------- */
+/* interface */
+
+int rc_env_open(const char *case_path, unsigned seed)
+{
+    if (load_case(case_path) != 0) return -1;
+    rng_state = 0x5DEECE66Dull * (seed + 1);
+    for (const char *p = case_path; *p; p++) rng_state = rng_state * 31 + (unsigned char)*p;
+    num_streams = clampi(case_int("build.NUM_STREAMS", 256), 1, 256);
+    slices_in_flight = clampi(case_int("build.SLICES_IN_FLIGHT", 32), 4, 64);
+    fps = clampi(case_int("fps", 30), 1, 240);
+    setup_streams();
+    push_initial_commits();
+    return 0;
+}
+
+int rc_env_param(const char *name)
+{
+    if (strcmp(name, "NUM_STREAMS") == 0) return num_streams;
+    if (strcmp(name, "SLICES_IN_FLIGHT") == 0) return slices_in_flight;
+    if (strcmp(name, "streams") == 0) return stream_count;
+    if (strcmp(name, "uncommitted") == 0) return uncommitted_stream;
+    return case_int(name, 0);
+}
+
+void rc_env_reset(void)
+{
+    ring_clear();
+    for (int i = 0; i < action_count; i++) {
+        rc_action *a = &actions[(action_head + i) % MAX_ACTIONS];
+        if (a->slice) slice_free(a->slice);
+    }
+    action_head = action_count = 0;
+    memset(untaken_per_stream, 0, sizeof untaken_per_stream);
+    memset(requests_by_number, 0, sizeof requests_by_number);
+    memset(answers_by_number, 0, sizeof answers_by_number);
+    last_release = 0;
+    for (int i = 0; i < stream_count; i++) {
+        rc_stream *st = &streams[i];
+        if (st->open) st->pictures_left++;
+        restart_stream(st);
+        st->requests = st->answers = st->opened = st->reports = st->live = 0;
+        st->gen = 0;
+        st->dirty = 1;
+    }
+    finished = 0;
+    push_initial_commits();
+}
+
+int rc_env_next_action(uint32_t *data, uint32_t *cfg, int *arg0, int *arg1)
+{
+    rc_action *a;
+    if (action_count == 0) plan_actions();
+    a = &actions[action_head];
+    if (a->slice) {
+        rc_slice *s = a->slice;
+        memcpy(a->data, s->req, sizeof s->req);
+        if (s->env_stream >= 0) streams[s->env_stream].live++;
+        untaken_per_stream[s->stream]++;
+        slice_push(s);
+        a->slice = NULL;
+    }
+    memcpy(data, a->data, sizeof a->data);
+    memcpy(cfg, a->cfg, sizeof a->cfg);
+    *arg0 = a->arg0;
+    *arg1 = a->arg1;
+    if (a->kind != RC_ACT_DONE) {
+        action_head = (action_head + 1) % MAX_ACTIONS;
+        action_count--;
+    }
+    return a->kind;
+}
+
+static int stream_quiet(int id)
+{
+    rc_stream *st = &streams[id];
+    return requests_by_number[id] == answers_by_number[id] && st->opened == st->reports && st->live == 0 &&
+           untaken_per_stream[id] == 0;
+}
+
+int rc_env_wait_done(int kind, int stream)
+{
+    if (kind == RC_WAIT_STREAM) return stream_quiet(stream);
+    if (kind == RC_WAIT_RECORDS) {
+        for (int i = 0; i < MAX_STREAMS; i++)
+            if (requests_by_number[i] != answers_by_number[i]) return 0;
+        return rec_seq == ring_count;
+    }
+    for (int i = 0; i < MAX_STREAMS; i++)
+        if (requests_by_number[i] != answers_by_number[i]) return 0;
+    for (int i = 0; i < stream_count; i++)
+        if (!stream_quiet(i)) return 0;
+    return rec_seq == ring_count;
+}
+
+void rc_env_req_taken(void)
+{
+    rc_slice *s;
+    if (taken_seq == ring_count) return;
+    s = slice_at(taken_seq++);
+    untaken_per_stream[s->stream]--;
+    requests_by_number[s->stream]++;
+    if (s->env_stream >= 0 && s->opens) streams[s->env_stream].opened++;
+}
+
+/* slices of the stream (or of every stream) retire as lost: no more records */
+static void drop_records(int stream)
+{
+    for (long q = rec_seq; q < ring_count; q++) {
+        rc_slice *s = slice_at(q);
+        if (stream < 0 || s->stream == stream) s->dropped = 1;
+    }
+}
+
+void rc_env_cmd_done(int op, int stream, int refused)
+{
+    if (refused) return;
+    if (op == RC_OP_ABANDON) drop_records(stream);
+    if (op == RC_OP_FLUSH_ALL) drop_records(-1);
+}
+
+int rc_env_next_act(uint32_t *act, unsigned char *last)
+{
+    rc_slice *s;
+    while (act_seq < taken_seq && slice_at(act_seq)->act_sent == slice_at(act_seq)->act_beats) act_seq++;
+    if (act_seq >= taken_seq) return 0;
+    s = slice_at(act_seq);
+    *act = s->act[s->act_sent];
+    *last = s->act_sent == s->act_beats - 1;
+    s->act_sent++;
+    return 1;
+}
+
+void rc_env_on_sqp(const uint32_t *sqp)
+{
+    answers_by_number[(sqp[0] >> 24) & 255]++;
+}
+
+void rc_env_on_mbqp(const uint32_t *mbqp, unsigned char last, int64_t cycle)
+{
+    rc_slice *s;
+    int qp = (int)(mbqp[0] & 127);
+    if (qp >= 64) qp -= 128;
+    now_cycle = cycle;
+    if (qp_seq >= taken_seq) return;
+    s = slice_at(qp_seq);
+    if (s->qp_seen < s->act_beats) s->qp[s->qp_seen] = (int8_t)qp;
+
+    /* constant QP, no AQ and no region offset */
+    if (s->exact_qp != -999 && s->qp_seen < s->act_beats) {
+        int roi = (s->act[s->qp_seen] >> 16) & 3;
+        if (roi == 0 || roi == 3) {
+            rc_stream *st = &streams[s->env_stream];
+            st->exact_checked++;
+            if (qp != s->exact_qp) st->exact_failed++;
+        }
+    }
+    s->qp_seen++;
+    if (last) {
+        int64_t delay = case_draw("delay", 0, 40);
+        if (rng_permille(case_int("long_delay_rate", 20))) delay = case_draw("long_delay", 200, 2000);
+        s->release = now_cycle + delay > last_release ? now_cycle + delay : last_release;
+        last_release = s->release;
+        s->qp_done = 1;
+        if (rng_permille(case_int("stray_rate", 0))) {
+            s->strays = rng_range(1, 2);
+            for (int k = 0; k < s->strays; k++) {
+                uint64_t r = rng_next() & 0x03FFFFFFFFFFFFFFull;
+                switch (rng_range(0, 3)) {
+                case 0: r = (r & ~3ull); break;
+                case 1: r = r | 3; break;
+                case 2: r = (r & ~0x3FFull) | 1 | (uint64_t)STRAY_STREAM << 2; r &= 0x1FFFFFFFFFFFFull; break;
+                default: r = (r & ~0x3FFull) | 2 | (uint64_t)STRAY_STREAM << 2; r &= 0x03FFFFFFFFFFFFFFull; break;
+                }
+                s->stray[k] = r;
+            }
+        }
+        qp_seq++;
+    }
+}
+
+static uint64_t mb_record(rc_slice *s, int i)
+{
+    int seen = s->qp_seen < s->act_beats ? s->qp_seen : s->act_beats;
+    int qp = s->qp[i < seen ? i : seen - 1];
+    double bits = s->cplx[i] * pow(2.0, -(qp - 4) / 6.0) * (0.85 + 0.3 * rng_unit());
+    uint32_t b = (uint32_t)fmin(fmax(bits, 0.0), 1048575.0);
+    s->bit_sum = s->bit_sum + b < s->bit_sum ? 0xFFFFFFFFu : s->bit_sum + b;
+    return 1 | (uint64_t)(s->stream & 255) << 2 | (uint64_t)((s->first_mb + i) & 0x3FFFF) << 10 |
+           (uint64_t)b << 28 | (uint64_t)(rng_pct(10) ? 1 : 0) << 48;
+}
+
+static uint64_t slice_record(rc_slice *s, int aborted, int mbs)
+{
+    uint64_t bytes = (s->bit_sum + 7ull) / 8 + 4 + (uint64_t)rng_range(5, 30);
+    if (bytes > 0xFFFFFF) bytes = 0xFFFFFF;
+    return 2 | (uint64_t)(s->stream & 255) << 2 | (uint64_t)(aborted & 1) << 10 | bytes << 16 |
+           (uint64_t)(mbs & 0x3FFFF) << 40;
+}
+
+/* records of the slice at the head, in encoder order; 0 when it has no more */
+static int slice_next_record(rc_slice *s, uint64_t *rec)
+{
+    int mbs = s->slice_mbs;
+    int k = s->rec_index++;
+    if (k < s->strays) {
+        *rec = s->stray[k];
+        return 1;
+    }
+    k -= s->strays;
+    if (s->dropped || s->loss == LOSS_RECORDS) return 0;
+    if (s->loss == LOSS_ABORT && k == 0) {
+        s->mb_sent = rng_range(0, mbs > 0 ? mbs - 1 : 0);
+        s->loss = -LOSS_ABORT;
+    }
+    if (s->loss == -LOSS_ABORT) mbs = s->mb_sent;
+    if (k < mbs) {
+        *rec = mb_record(s, k);
+        return 1;
+    }
+    if (k > mbs || s->loss == LOSS_SLICE_RECORD) return 0;
+    if (s->loss == -LOSS_ABORT) *rec = slice_record(s, 1, mbs);
+    else if (s->loss == LOSS_MBCOUNT) *rec = slice_record(s, 0, mbs + (rng_pct(50) ? 1 : -1));
+    else *rec = slice_record(s, 0, mbs);
+    return 1;
+}
+
+int rc_env_next_stat(int64_t cycle, uint32_t *rec, int *measure)
+{
+    now_cycle = cycle;
+    while (rec_seq < qp_seq) {
+        rc_slice *s = slice_at(rec_seq);
+        uint64_t r;
+        if (s->release > cycle && !s->dropped) return 0;
+        if (slice_next_record(s, &r)) {
+            rec[0] = (uint32_t)r;
+            rec[1] = (uint32_t)(r >> 32);
+            *measure = s->big && (r & 3) != 0 && (r & 3) != 3 && ((r >> 2) & 255) != STRAY_STREAM;
+            return 1;
+        }
+        if (s->env_stream >= 0) streams[s->env_stream].live--;
+        rec_seq++;
+        ring_compact();
+    }
+    return 0;
+}
+
+void rc_env_on_report(const uint32_t *rpt)
+{
+    int id = (int)(rpt[0] & 255);
+    rc_stream *st;
+    rc_pic_report *r;
+    if (id >= stream_count) return;
+    st = &streams[id];
+    st->reports++;
+    if (st->log_count == st->log_size) {
+        st->log_size = st->log_size ? 2 * st->log_size : 64;
+        st->log = realloc(st->log, sizeof *st->log * st->log_size);
+    }
+    r = &st->log[st->log_count++];
+    r->pic_bits = rpt[2];
+    r->target = rpt[4];
+    r->stuffing = rpt[5];
+    r->cpb = (int64_t)((uint64_t)rpt[6] | (uint64_t)(rpt[7] & 255) << 32);
+    if (r->cpb & (1ll << 39)) r->cpb -= 1ll << 40;
+    r->underflow = (rpt[0] >> 13) & 1;
+    r->lost = (rpt[0] >> 10) & 1;
+    if (r->lost) st->dirty = 1;
+    if (getenv("AKB_RC_TRACE"))
+        printf("report stream %d type %u: bits %u target %u mb_bits %u stuffing %u cpb %lld mean_qp %d flags %x\n", id,
+               (rpt[0] >> 8) & 3, r->pic_bits, r->target, rpt[3], r->stuffing, (long long)r->cpb,
+               (int)((rpt[7] >> 8) & 0x7FFF) - (int)(((rpt[7] >> 22) & 1) << 15), (rpt[0] >> 10) & 31);
+}
+
+int rc_env_busy(void)
+{
+    return !finished || action_count > 0 || rec_seq < ring_count;
+}
+
+const char *rc_env_state(void)
+{
+    static char text[512];
+    int open = 0;
+    long answers = 0, requests = 0, opened = 0, reports = 0;
+    for (int i = 0; i < MAX_STREAMS; i++) {
+        requests += requests_by_number[i];
+        answers += answers_by_number[i];
+    }
+    for (int i = 0; i < stream_count; i++) {
+        open += streams[i].open;
+        opened += streams[i].opened;
+        reports += streams[i].reports;
+    }
+    snprintf(text, sizeof text,
+             "requests %ld answered %ld, pictures %ld reported %ld, open %d, slices %ld taken %ld act %ld qp %ld records %ld",
+             requests, answers, opened, reports, open, ring_count, taken_seq, act_seq, qp_seq, rec_seq);
+    return text;
+}
+
+/* ---------------------------------------------------------------------- */
+/* rate figures */
+
+static char targets[MAX_TARGETS][128];
+static int target_count = -1;
+
+static void target(const char *name, int stream, double value, double limit, int pass)
+{
+    if (target_count >= MAX_TARGETS) return;
+    snprintf(targets[target_count++], sizeof targets[0], "TARGET %s.s%d %.2f %.2f %s", name, stream, value, limit,
+             pass ? "pass" : "fail");
+}
+
+static void stream_figures(rc_stream *st, int min_pictures)
+{
+    const rc_cfg *c = &st->first_cfg;
+    int n = st->log_count;
+    double total = 0, rate = c->rate_bits;
+    double worst_window = 0;
+    int64_t cpb = c->cpb_init, peak_cpb = c->cpb_init;
+    int under = 0, over = 0, mismatch = 0, peak_under = 0;
+
+    if (st->dirty || n < min_pictures || c->mode == MODE_CQP) return;
+    for (int i = 0; i < n; i++) {
+        const rc_pic_report *r = &st->log[i];
+        int64_t s = r->pic_bits;
+        total += (double)r->pic_bits + (c->mode == MODE_CBR ? r->stuffing : 0);
+        if (s > cpb) under++;
+        if (c->mode == MODE_CBR) {
+            int64_t f = cpb - s + c->rate_bits;
+            int64_t stuffing = f > (int64_t)c->cpb_size ? f - c->cpb_size : 0;
+            if (f - (int64_t)r->stuffing > (int64_t)c->cpb_size) over++;
+            cpb = f - stuffing;
+            if (stuffing != r->stuffing) mismatch++;
+        } else {
+            int64_t f = cpb - s + c->peak_bits;
+            cpb = f < (int64_t)c->cpb_size ? f : c->cpb_size;
+            if (s > peak_cpb) peak_under++;
+            f = peak_cpb - s + c->peak_bits;
+            peak_cpb = f < (int64_t)c->cpb_size ? f : c->cpb_size;
+        }
+        if (cpb != r->cpb) mismatch++;
+    }
+    if (c->mode == MODE_CBR && n >= fps) {
+        for (int i = 0; i + fps <= n; i++) {
+            double sum = 0;
+            for (int k = i; k < i + fps; k++) sum += (double)st->log[k].pic_bits + st->log[k].stuffing;
+            worst_window = fmax(worst_window, fabs(sum / (fps * rate) - 1.0) * 100.0);
+        }
+    }
+    total = fabs(total / (n * rate) - 1.0) * 100.0;
+    if (c->mode == MODE_CBR) {
+        target("cbr_rate_pct", st->id, total, 3.0, total <= 3.0);
+        target("cbr_window_pct", st->id, worst_window, 15.0, worst_window <= 15.0);
+        target("cbr_underflows", st->id, under, 0, under == 0);
+        target("cbr_overflows", st->id, over, 0, over == 0);
+        target("cbr_cpb_mismatches", st->id, mismatch, 0, mismatch == 0);
+    } else {
+        target("vbr_rate_pct", st->id, total, 5.0, total <= 5.0);
+        target("vbr_underflows", st->id, peak_under, 0, peak_under == 0);
+        target("vbr_cpb_mismatches", st->id, mismatch, 0, mismatch == 0);
+    }
+}
+
+const char *rc_env_target(int index)
+{
+    if (target_count < 0) {
+        int min_pictures = case_int("rate_pictures", 300);
+        target_count = 0;
+        for (int i = 0; i < stream_count; i++) {
+            rc_stream *st = &streams[i];
+            stream_figures(st, min_pictures);
+            if (st->exact_checked > 0)
+                target("cqp_exact_misses", st->id, st->exact_failed, 0, st->exact_failed == 0);
+        }
+    }
+    return index >= 0 && index < target_count ? targets[index] : "";
+}

@@ -1,0 +1,550 @@
+/* Self-test of the Akebia-RC reference model against values worked by hand */
+#include <stdio.h>
+#include <string.h>
+
+#include "akb_rc_model.h"
+
+static int failures;
+
+static void expect(const char *what, unsigned long long got, unsigned long long want)
+{
+    if (got != want) {
+        printf("FAIL %s: expected %llu, got %llu\n", what, want, got);
+        failures++;
+    }
+}
+
+static unsigned long long get(const uint32_t *words, int low, int width)
+{
+    unsigned long long value = 0;
+    for (int bit = 0; bit < width; bit++)
+        value |= (unsigned long long)((words[(low + bit) >> 5] >> ((low + bit) & 31)) & 1) << bit;
+    return value;
+}
+
+static void set(uint32_t *words, int low, int width, unsigned long long value)
+{
+    for (int bit = 0; bit < width; bit++) {
+        uint32_t mask = 1u << ((low + bit) & 31);
+        if ((value >> bit) & 1)
+            words[(low + bit) >> 5] |= mask;
+        else
+            words[(low + bit) >> 5] &= ~mask;
+    }
+}
+
+static void request(int stream, int type, int idr, int first, int last, unsigned first_mb, unsigned slice_mbs)
+{
+    uint32_t words[4] = {0, 0, 0, 0};
+    set(words, 0, 8, (unsigned)stream);
+    set(words, 8, 2, (unsigned)type);
+    set(words, 10, 1, (unsigned)idr);
+    set(words, 11, 1, (unsigned)first);
+    set(words, 12, 1, (unsigned)last);
+    set(words, 32, 18, 4);
+    set(words, 50, 10, 2);
+    set(words, 64, 18, first_mb);
+    set(words, 82, 18, slice_mbs);
+    rc_model_request(words);
+}
+
+static void activity(int count)
+{
+    for (int i = 0; i < count; i++) {
+        uint32_t word = 100;
+        rc_model_activity(&word, i == count - 1);
+    }
+}
+
+static void mb_record(unsigned address, unsigned bits)
+{
+    uint32_t words[2] = {0, 0};
+    set(words, 0, 2, 1);
+    set(words, 10, 18, address);
+    set(words, 28, 20, bits);
+    rc_model_stat(words);
+}
+
+static void slice_record(unsigned bytes, unsigned mbs)
+{
+    uint32_t words[2] = {0, 0};
+    set(words, 0, 2, 2);
+    set(words, 16, 24, bytes);
+    set(words, 40, 18, mbs);
+    rc_model_stat(words);
+}
+
+static void check_sqp(const char *what, int qp, unsigned position, unsigned gen, unsigned completions,
+                      unsigned seq, unsigned target)
+{
+    uint32_t words[4] = {0, 0, 0, 0};
+    set(words, 0, 7, (unsigned)qp);
+    set(words, 12, 1, 1);
+    set(words, 13, 1, 1);
+    set(words, 18, 2, seq);
+    set(words, 32, 32, position);
+    set(words, 64, 16, gen);
+    set(words, 80, 16, completions);
+    set(words, 96, 32, target);
+    if (rc_model_check_sqp(words)) {
+        printf("FAIL %s: %s\n", what, rc_model_error());
+        failures++;
+    }
+}
+
+static void check_mbqp(const char *what, int qp, int bu_start, int bu_qp, unsigned position, int last)
+{
+    uint32_t words[2] = {0, 0};
+    set(words, 0, 7, (unsigned)qp);
+    set(words, 7, 1, (unsigned)bu_start);
+    set(words, 9, 7, (unsigned)bu_qp);
+    set(words, 24, 32, position);
+    if (rc_model_check_mbqp(words, last)) {
+        printf("FAIL %s: %s\n", what, rc_model_error());
+        failures++;
+    }
+}
+
+/* CBR, I-picture QPs 10 to 45, qp_const 20, qp_init 30, rate 100000,
+   CPB 400000 starting at 200000, alpha 256, smooth 64, gain 256,
+   max_dqp 2, bu_step 1, bu_tol 32 */
+static void config(uint32_t *words, unsigned bu_size)
+{
+    memset(words, 0, 12 * sizeof *words);
+    words[0] = 1u | 1u << 1 | 1u << 5 | 32u << 8 | bu_size << 16;
+    words[1] = 100000;
+    words[2] = 0;
+    words[3] = 400000;
+    words[4] = 200000;
+    words[5] = 2u << 24;
+    words[7] = 256u << 12 | 64u << 22;
+    words[8] = 256u << 9;
+    for (int t = 0; t < 3; t++)
+        words[9 + t] = 10u | 45u << 8 | 20u << 16 | 30u << 24;
+}
+
+static void log_and_exp(void)
+{
+    expect("LOG2(1000)", (unsigned long long)rc_model_log2(1000), 2551);
+    expect("LOG2(2^40-1)", (unsigned long long)rc_model_log2((1ull << 40) - 1), 10237);
+    expect("LOG2(0)", (unsigned long long)rc_model_log2(0), 0);
+    expect("EXP2(0)", rc_model_exp2(0), 1);
+    expect("EXP2(2560)", rc_model_exp2(2560), 1024);
+    expect("EXP2(8191)", rc_model_exp2(8191), 4248698880ull);
+    expect("EXP2(8192)", rc_model_exp2(8192), 4294967295ull);
+    expect("EXP2(-1)", rc_model_exp2(-1), 0);
+}
+
+static void rate_pictures(void)
+{
+    uint32_t cfg[12], sqp[4], mbqp[2], rpt[8];
+    int last = 0;
+
+    rc_model_reset(4, 8);
+    config(cfg, 0);
+    rc_model_commit(0, cfg);
+
+    /* Picture 0, model decisions. Fresh state: F = 200000, dev = F - B/2 = 0,
+       so T = EXP2(LOG2(100000)) = EXP2(4250) = 24726 << 16 >> 14 = 98904.
+       L[I] is not seeded, so the base QP is qp_init = 30. */
+    request(0, 0, 1, 1, 1, 0, 4);
+    expect("picture 0 sqp", rc_model_next_sqp(sqp), 1);
+    expect("picture 0 qp", get(sqp, 0, 7), 30);
+    expect("picture 0 planned", get(sqp, 13, 1), 1);
+    expect("picture 0 target", get(sqp, 96, 32), 98904);
+    expect("picture 0 cfg_gen", get(sqp, 64, 16), 1);
+    activity(4);
+    for (int i = 0; i < 4; i++) {
+        expect("picture 0 mbqp", rc_model_next_mbqp(mbqp, &last), 1);
+        expect("picture 0 mb qp", get(mbqp, 0, 7), 30);
+        expect("picture 0 bu_start", get(mbqp, 7, 1), i == 0);
+    }
+    expect("picture 0 tlast", (unsigned long long)last, 1);
+
+    /* Four macroblocks of 20000 bits and 11000 bytes: S = 88000,
+       cpb = 200000 - 88000 + 100000 = 212000, NM[I] = 88000 - 80000 = 8000,
+       meanq = 256 * (120 + 48) / 4 - 3072 = 7680,
+       ql = (6656 * 683) >> 12 = 1109, L[I] = LOG2(80000) + 1109 = 4169 + 1109 = 5278. */
+    for (unsigned mb = 0; mb < 4; mb++)
+        mb_record(mb, 20000);
+    slice_record(11000, 4);
+    expect("picture 0 report", rc_model_next_rpt(rpt), 1);
+    expect("picture 0 pic_bits", get(rpt, 64, 32), 88000);
+    expect("picture 0 mb_bits", get(rpt, 96, 32), 80000);
+    expect("picture 0 cpb", get(rpt, 192, 40), 212000);
+    expect("picture 0 mean_qp", get(rpt, 232, 15), 7680);
+    expect("picture 0 updated", get(rpt, 14, 1), 1);
+    expect("picture 0 position", get(rpt, 32, 32), 5);
+
+    /* Picture 1 with basic units of two macroblocks, checked as the block
+       would report it. dev = 212000 - 200000 = 12000,
+       rel = EXP2(LOG2(12000) - LOG2(400000) + 2048) = EXP2(3466 - 4762 + 2048) = 7,
+       T = EXP2(4250 + 7) = 101072, Tmb = 101072 - NM 8000 = 93072,
+       QPFOR(Tmb) = 4 + DIVR(6 * (5278 - 4222), 256) = 29, inside 30 +- 2,
+       Umb = 212000 - 50000 - 8000 = 154000 gives QPFOR 24, so the base QP is 29. */
+    config(cfg, 2);
+    rc_model_commit(0, cfg);
+    request(0, 0, 0, 1, 1, 0, 4);
+    check_sqp("picture 1 sqp", 29, 5, 2, 1, 1, 101072);
+    activity(4);
+    check_mbqp("picture 1 beat 0", 29, 1, 29, 5, 0);
+    check_mbqp("picture 1 beat 1", 29, 0, 29, 5, 0);
+
+    /* Decision at m = 2 after 60000 bits: ls = 4222 + 256 - 512 = 3966,
+       proj = 60000 + EXP2(3966) = 60000 + 45842 = 105842, LOG2 = 4272,
+       above 4222 + 32, so one step up to 30. */
+    mb_record(0, 30000);
+    mb_record(1, 30000);
+    check_mbqp("picture 1 beat 2", 30, 1, 30, 7, 0);
+    check_mbqp("picture 1 beat 3", 30, 0, 30, 7, 1);
+
+    /* S = 120000, cpb = 212000 - 120000 + 100000 = 192000,
+       meanq = 256 * (118 + 48) / 4 - 3072 = 7552 */
+    mb_record(2, 25000);
+    mb_record(3, 25000);
+    slice_record(15000, 4);
+    memset(rpt, 0, sizeof rpt);
+    set(rpt, 14, 1, 1);
+    set(rpt, 16, 16, 2);
+    set(rpt, 32, 32, 10);
+    set(rpt, 64, 32, 120000);
+    set(rpt, 96, 32, 110000);
+    set(rpt, 128, 32, 101072);
+    set(rpt, 192, 40, 192000);
+    set(rpt, 232, 15, 7552);
+    if (rc_model_check_rpt(rpt)) {
+        printf("FAIL picture 1 report: %s\n", rc_model_error());
+        failures++;
+    }
+
+    /* Picture 2: NM[I] = 8000 + (2000 >> 2) = 8500, L[I] = 5278 + ((64 * 96) >> 8) = 5302
+       from Lobs = LOG2(110000) + 1088 = 5374. dev = -8000 gives rel = -5,
+       T = EXP2(4245) = 97840, Tmb = 89340, QPFOR = 4 + DIVR(6 * 1088, 256) = 30. */
+    request(0, 0, 0, 1, 1, 0, 4);
+    expect("picture 2 sqp", rc_model_next_sqp(sqp), 1);
+    expect("picture 2 qp", get(sqp, 0, 7), 30);
+    expect("picture 2 target", get(sqp, 96, 32), 97840);
+    expect("picture 2 completions", get(sqp, 80, 16), 2);
+    expect("picture 2 pic_seq", get(sqp, 18, 2), 2);
+    expect("picture 2 position", get(sqp, 32, 32), 10);
+}
+
+static void errors(void)
+{
+    uint32_t sqp[4], stray[2] = {0, 0};
+
+    /* a later slice with the picture closed, then a stream past NUM_STREAMS */
+    request(0, 0, 0, 0, 1, 0, 4);
+    expect("order sqp", rc_model_next_sqp(sqp), 1);
+    expect("order qp", get(sqp, 0, 7), 20);
+    expect("order err_code", get(sqp, 8, 4), 5);
+    request(9, 0, 0, 1, 1, 0, 4);
+    memset(sqp, 0, sizeof sqp);
+    set(sqp, 0, 7, 27);
+    set(sqp, 7, 1, 1);
+    set(sqp, 8, 4, 1);
+    set(sqp, 12, 1, 1);
+    set(sqp, 24, 8, 9);
+    expect("wrong QP flagged", rc_model_check_sqp(sqp) != 0, 1);
+    rc_model_stat(stray);
+
+    expect("ERR", rc_model_err_bits(), 0x91);
+    expect("CNT_REQUESTS", rc_model_counter(0), 5);
+    expect("CNT_PICTURES", rc_model_counter(1), 2);
+    expect("CNT_RECORDS", rc_model_counter(2), 11);
+}
+
+/* Replay. A random run is decided by the model at the current position and
+   logged; we then feed the same inputs again and check every logged output
+   through the check path, holding outputs back at random so that the model
+   has to keep them until the records they name arrive. */
+
+enum { EVENT_REQUEST, EVENT_ACTIVITY, EVENT_STAT, EVENT_ABANDON, EVENT_SQP, EVENT_MBQP, EVENT_RPT };
+
+typedef struct {
+    int kind, last;
+    uint32_t words[8];
+} event;
+
+#define EVENTS 400000
+#define RUN_SLICES 4096
+
+static event events[EVENTS];
+static int event_count;
+static uint32_t seed = 12345;
+
+static unsigned random_below(unsigned range)
+{
+    seed = seed * 1664525u + 1013904223u;
+    return (seed >> 8) % range;
+}
+
+static void log_event(int kind, const uint32_t *words, int count, int last)
+{
+    event *e = &events[event_count++];
+    e->kind = kind;
+    e->last = last;
+    memset(e->words, 0, sizeof e->words);
+    memcpy(e->words, words, (size_t)count * sizeof *words);
+}
+
+typedef struct {
+    int stream, error, abandoned;
+    unsigned first_mb, slice_mbs, beats, answered_beats;
+    int answered, unretired;
+} run_slice;
+
+static run_slice run[RUN_SLICES];
+
+static void random_config(uint32_t *words)
+{
+    static const unsigned sizes[] = {0, 1, 3, 8};
+    memset(words, 0, 12 * sizeof *words);
+    words[0] = 1u | random_below(3) << 1 | random_below(3) << 3 | random_below(4) << 5 |
+               random_below(64) << 8 | sizes[random_below(4)] << 16;
+    words[1] = 2000 + random_below(60000);
+    words[2] = words[1] + random_below(20000);
+    words[3] = words[1] * (2 + random_below(6));
+    words[4] = words[3] / 2 + random_below(words[3] / 2);
+    words[5] = random_below(200) | random_below(12) << 24;
+    words[6] = (random_below(512) - 256u) & 0xFFF;
+    words[6] |= ((random_below(512) - 400u) & 0xFFF) << 12;
+    words[7] = ((random_below(512) - 400u) & 0xFFF) | random_below(1024) << 12 | random_below(257) << 22;
+    words[8] = random_below(512) | random_below(512) << 9 | random_below(64) << 18 | random_below(16) << 24 |
+               random_below(16) << 28;
+    for (int t = 0; t < 3; t++)
+        words[9 + t] = ((random_below(20) - 12u) & 127) | (30 + random_below(25)) << 8 |
+                       random_below(52) << 16 | random_below(52) << 24;
+}
+
+static void record_run(int streams, int pictures)
+{
+    uint32_t words[12];
+    int open[8] = {0}, next_mb[8] = {0}, pic_mbs[8] = {0}, pic_type[8] = {0};
+    int slices = 0, answered = 0, act_slice = 0, record_slice = 0, started = 0;
+
+    rc_model_reset(streams, 5);
+    for (int s = 0; s < streams; s++) {
+        random_config(words);
+        rc_model_commit(s, words);
+    }
+    while (started < pictures || answered < slices || act_slice < slices) {
+        /* a new request once every earlier one is answered */
+        if (answered == slices && started < pictures && slices < RUN_SLICES && random_below(3) == 0) {
+            int s = (int)random_below((unsigned)streams);
+            run_slice *r = &run[slices];
+            uint32_t req[4] = {0, 0, 0, 0};
+            int first = !open[s];
+            unsigned left;
+            if (first) {
+                pic_mbs[s] = 1 + (int)random_below(20);
+                pic_type[s] = (int)random_below(3);
+                next_mb[s] = 0;
+                started++;
+            }
+            left = (unsigned)(pic_mbs[s] - next_mb[s]);
+            memset(r, 0, sizeof *r);
+            r->stream = s;
+            r->first_mb = (unsigned)next_mb[s];
+            r->slice_mbs = random_below(2) ? left : 1 + random_below(left);
+            set(req, 0, 8, (unsigned)s);
+            set(req, 8, 2, random_below(40) == 0 ? 3u : (unsigned)pic_type[s]);
+            set(req, 10, 1, random_below(8) == 0);
+            set(req, 11, 1, (unsigned)first);
+            set(req, 12, 1, r->first_mb + r->slice_mbs == (unsigned)pic_mbs[s]);
+            set(req, 13, 1, random_below(2));
+            set(req, 14, 13, 1000 + random_below(2000));
+            set(req, 32, 18, (unsigned)pic_mbs[s]);
+            set(req, 50, 10, 1);
+            set(req, 64, 18, r->first_mb);
+            set(req, 82, 18, r->slice_mbs);
+            set(req, 100, 28, random_below(3000));
+            r->error = get(req, 8, 2) == 3;
+            if (!r->error) {
+                next_mb[s] += (int)r->slice_mbs;
+                open[s] = next_mb[s] < pic_mbs[s];
+            }
+            rc_model_request(req);
+            log_event(EVENT_REQUEST, req, 4, 0);
+            slices++;
+        }
+
+        /* answers, beats and their QPs */
+        if (answered < slices && rc_model_next_sqp(words)) {
+            log_event(EVENT_SQP, words, 4, 0);
+            run[answered++].answered = 1;
+        }
+        if (act_slice < answered) {
+            run_slice *r = &run[act_slice];
+            unsigned beats = r->slice_mbs + (random_below(10) == 0 ? 1 : 0);
+            if (random_below(10) == 0 && r->slice_mbs > 1)
+                beats = r->slice_mbs - 1;
+            while (r->beats < beats) {
+                uint32_t act = random_below(5000) | random_below(4) << 16 | random_below(60) << 18;
+                uint32_t beat[2];
+                int last = ++r->beats == beats, tlast;
+                rc_model_activity(&act, last);
+                log_event(EVENT_ACTIVITY, &act, 1, last);
+                if (!rc_model_next_mbqp(beat, &tlast))
+                    break;
+                log_event(EVENT_MBQP, beat, 2, tlast);
+                r->answered_beats++;
+            }
+            if (r->answered_beats == beats)
+                act_slice++;
+        }
+
+        /* the oldest slice with all its QPs returns its records */
+        if (record_slice < act_slice && random_below(2) == 0) {
+            run_slice *r = &run[record_slice++];
+            r->unretired = !r->abandoned;
+            if (!r->abandoned && random_below(25) != 0) {
+                for (unsigned mb = 0; mb < r->slice_mbs; mb++) {
+                    uint32_t rec[2] = {0, 0};
+                    set(rec, 0, 2, 1);
+                    set(rec, 2, 8, (unsigned)r->stream);
+                    set(rec, 10, 18, r->first_mb + mb);
+                    set(rec, 28, 20, random_below(6000));
+                    rc_model_stat(rec);
+                    log_event(EVENT_STAT, rec, 2, 0);
+                }
+                {
+                    uint32_t rec[2] = {0, 0};
+                    r->unretired = random_below(50) == 0;
+                    set(rec, 0, 2, r->unretired ? 0u : 2u);
+                    set(rec, 2, 8, (unsigned)r->stream);
+                    set(rec, 10, 1, random_below(30) == 0);
+                    set(rec, 16, 24, r->slice_mbs * (100 + random_below(600)));
+                    set(rec, 40, 18, random_below(30) == 0 ? r->slice_mbs + 1 : r->slice_mbs);
+                    rc_model_stat(rec);
+                    log_event(EVENT_STAT, rec, 2, 0);
+                }
+            }
+        }
+
+        /* A slice left without its slice record stays in flight until a
+           later record passes it; with nothing later, we send it late so
+           that a waiting request can go. */
+        if (answered < slices && record_slice == answered && act_slice == answered) {
+            uint32_t rec[2] = {0, 0};
+            int oldest = 0;
+            while (oldest < record_slice && !run[oldest].unretired)
+                oldest++;
+            if (oldest == record_slice) {
+                printf("FAIL replay: the run is stuck at request %d\n", answered);
+                failures++;
+                return;
+            }
+            run[oldest].unretired = 0;
+            set(rec, 0, 2, 2);
+            set(rec, 2, 8, (unsigned)run[oldest].stream);
+            set(rec, 40, 18, run[oldest].slice_mbs);
+            rc_model_stat(rec);
+            log_event(EVENT_STAT, rec, 2, 0);
+        }
+
+        /* now and then a stream is abandoned between requests */
+        if (answered == slices && random_below(400) == 0) {
+            uint32_t s = random_below((unsigned)streams);
+            for (int i = record_slice; i < slices; i++)
+                if (run[i].stream == (int)s)
+                    run[i].abandoned = 1;
+            open[s] = 0;
+            rc_model_abandon((int)s);
+            log_event(EVENT_ABANDON, &s, 1, 0);
+        }
+
+        while (rc_model_next_rpt(words))
+            log_event(EVENT_RPT, words, 8, 0);
+    }
+    while (rc_model_next_rpt(words))
+        log_event(EVENT_RPT, words, 8, 0);
+}
+
+static void replay_run(int streams, int hold)
+{
+    int held[3][EVENTS / 8];
+    int held_head[3] = {0, 0, 0}, held_tail[3] = {0, 0, 0};
+    uint32_t words[12];
+    uint32_t err = rc_model_err_bits(), counters[7];
+    unsigned record_seed = seed;
+
+    for (int i = 0; i < 7; i++)
+        counters[i] = rc_model_counter(i);
+    seed = 12345;
+    rc_model_reset(streams, 5);
+    for (int s = 0; s < streams; s++) {
+        random_config(words);
+        rc_model_commit(s, words);
+    }
+    seed = record_seed;
+    for (int i = 0; i <= event_count; i++) {
+        /* release held outputs, each interface in order */
+        for (int queue = 0; queue < 3; queue++) {
+            while (held_head[queue] < held_tail[queue] && (i == event_count || random_below(4) != 0 || !hold)) {
+                const event *e = &events[held[queue][held_head[queue]++]];
+                int result = e->kind == EVENT_SQP    ? rc_model_check_sqp(e->words)
+                             : e->kind == EVENT_MBQP ? rc_model_check_mbqp(e->words, e->last)
+                                                     : rc_model_check_rpt(e->words);
+                if (result) {
+                    printf("FAIL replay: %s\n", rc_model_error());
+                    failures++;
+                }
+                if (i < event_count && hold)
+                    break;
+            }
+        }
+        if (i == event_count)
+            break;
+        switch (events[i].kind) {
+        case EVENT_REQUEST:
+            rc_model_request(events[i].words);
+            break;
+        case EVENT_ACTIVITY:
+            rc_model_activity(events[i].words, events[i].last);
+            break;
+        case EVENT_STAT:
+            rc_model_stat(events[i].words);
+            break;
+        case EVENT_ABANDON:
+            rc_model_abandon((int)events[i].words[0]);
+            break;
+        default: {
+            int queue = events[i].kind - EVENT_SQP;
+            held[queue][held_tail[queue]++] = i;
+            break;
+        }
+        }
+    }
+    expect("replay finish", (unsigned long long)rc_model_finish(), 0);
+    expect("replay pending", (unsigned long long)rc_model_pending(), 0);
+    expect("replay failures", (unsigned long long)rc_model_failures(), 0);
+    expect("replay ERR", rc_model_err_bits(), err);
+    for (int i = 0; i < 7; i++)
+        expect("replay counter", rc_model_counter(i), counters[i]);
+}
+
+static void replay(void)
+{
+    for (int round = 0; round < 6; round++) {
+        int streams = 1 + round % 3;
+        event_count = 0;
+        seed = 12345;
+        record_run(streams, 150);
+        replay_run(streams, round >= 3);
+    }
+}
+
+int main(void)
+{
+    log_and_exp();
+    rate_pictures();
+    errors();
+    replay();
+    if (failures) {
+        printf("%d failures\n", failures);
+        return 1;
+    }
+    printf("PASS\n");
+    return 0;
+}

@@ -1,0 +1,104 @@
+# Akebia-RC top-level testbench: test list, simulator runs, Verilator build
+# and the model-only rate run
+
+RC_DIR := dv/rc
+RC_CASES := dv/tests/cases
+RC_SEED ?= 1
+RC_BUILD := $(BUILD)/rc-common
+
+# C sources of the scenario generator and the model, less standalone drivers
+RC_C_ALL := $(wildcard $(RC_DIR)/env/*.c $(RC_DIR)/model/*.c)
+RC_C_LIB := $(if $(RC_C_ALL),$(shell grep -L -E '^int[[:space:]]+main[^_[:alnum:]]' $(RC_C_ALL)))
+RC_C_FLAGS := -O2 -std=c11 -Wall -I$(RC_DIR)/env -I$(RC_DIR)/model
+RC_SV_FILES := -F rtl/akb_rc.f -F rtl/prim/models.f -F $(RC_DIR)/tb/tb.f
+
+# Test table: name, case, test, plusargs
+RC_TESTS :=
+rc_add = $(eval RC_TESTS += $1)$(eval RC_CASE_$1 := $2)$(eval RC_TEST_$1 := $3)$(eval RC_ARGS_$1 := $4)
+
+# random traffic
+$(call rc_add,mix,rc_mix,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,mix_backpressure,rc_mix,mix,+GAP_PCT=5 +BP_PCT=70)
+$(call rc_add,mix_starved,rc_mix,mix,+GAP_PCT=60 +BP_PCT=5)
+$(call rc_add,first_picture,rc_first_picture,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,live_pictures,rc_live_pictures,mix,+GAP_PCT=10 +BP_PCT=30)
+$(call rc_add,plan_wait,rc_plan_wait,mix,+GAP_PCT=0 +BP_PCT=10)
+$(call rc_add,one_stream,rc_one_stream,mix,+GAP_PCT=20 +BP_PCT=20)
+
+# rate control
+$(call rc_add,cbr_rate,rc_cbr_rate,mix,+GAP_PCT=10 +BP_PCT=10)
+$(call rc_add,vbr_rate,rc_vbr_rate,mix,+GAP_PCT=10 +BP_PCT=10)
+$(call rc_add,cqp_exact,rc_cqp_exact,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,scene_cut,rc_scene_cut,mix,+GAP_PCT=10 +BP_PCT=10)
+$(call rc_add,vbr_extra_bits,rc_vbr_extra_bits,mix,+GAP_PCT=10 +BP_PCT=10)
+$(call rc_add,cpb_empty,rc_cpb_empty,mix,+GAP_PCT=10 +BP_PCT=10)
+$(call rc_add,cpb_full,rc_cpb_full,mix,+GAP_PCT=10 +BP_PCT=10)
+
+# picture shapes and QP ranges
+$(call rc_add,width_1,rc_width_1,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,pictures_4k,rc_4k,mix,+GAP_PCT=5 +BP_PCT=5)
+$(call rc_add,bit_depth_10,rc_10bit,mix,+GAP_PCT=20 +BP_PCT=20)
+
+# errors, lost slices and commands
+$(call rc_add,errors,rc_errors,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,lost_slices,rc_lost,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,abandon_flush,rc_abandon,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,init_busy,rc_init_busy,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,counter_wrap,rc_counter_wrap,mix,+GAP_PCT=20 +BP_PCT=20)
+
+# reset
+$(call rc_add,reset_mid,rc_mix,reset_mid,+GAP_PCT=20 +BP_PCT=20 +RESETS=3)
+$(call rc_add,first_cycle,rc_mix,first_cycle,+GAP_PCT=0 +BP_PCT=0)
+
+# measured port targets, with no input gap and no backpressure
+$(call rc_add,target_flow,rc_target_flow,targets,)
+$(call rc_add,target_latency,rc_target_latency,targets,)
+
+rc_case = $(RC_CASES)/$(RC_CASE_$1).case
+
+# build parameters a case asks for, as build.NAME = VALUE lines
+rc_params = $(shell sed -n 's/^[[:space:]]*build\.\([A-Z_]*\)[[:space:]]*=[[:space:]]*\([0-9]*\).*/\1=\2/p' $(call rc_case,$1))
+rc_plusargs = +CASE=$(call rc_case,$1) +SEED=$(RC_SEED) +TEST=$(RC_TEST_$1) $(RC_ARGS_$1)
+
+RC_RUN = nice $(SIM_CMD) $(RC_SV_FILES) $(RC_C_LIB) $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) $(RC_SEED) \
+  $(addprefix $(SIM_PARAM_OPT),$(call rc_params,$1)) $(call rc_plusargs,$1)
+
+$(RESULTS)/rc/%: FORCE
+	$(call check,rc/$*,$(call RC_RUN,$*))
+
+.PHONY: rc-test rc-list rc-rate rc-verilator
+
+rc-test: $(addprefix $(RESULTS)/rc/,$(RC_TESTS))
+	@cat $(patsubst %,$(LOGS)/rc/%.log,$(RC_TESTS)) 2>/dev/null | grep '^TARGET' || true
+	$(call summary,$(addprefix rc/,$(RC_TESTS)))
+
+rc-list:
+	@echo $(RC_TESTS)
+
+# Model-only run of the rate case, with no RTL
+RC_RATE_BIN := $(RC_BUILD)/akb_rc_rate
+RC_RATE_CASE ?= $(RC_CASES)/rc_rate.case
+
+$(RC_RATE_BIN): $(RC_DIR)/env/akb_rc_rate.c $(RC_C_LIB)
+	@mkdir -p $(dir $@)
+	gcc $(RC_C_FLAGS) -o $@ $^ -lm
+
+rc-rate: $(RC_RATE_BIN)
+	$(RC_RATE_BIN) $(RC_RATE_CASE) $(RC_SEED)
+
+# Verilator build and run of one test, for coverage later. The C sources are
+# compiled as C into a library first, because Verilator compiles its own
+# sources as C++.
+RC_VL_TEST ?= mix
+RC_VL_DIR = $(abspath $(BUILD))/rc-verilator/$(RC_VL_TEST)
+
+rc-verilator: $(RC_C_LIB)
+	@mkdir -p $(RC_VL_DIR)/obj
+	for f in $(RC_C_LIB); do \
+	  gcc $(RC_C_FLAGS) -c $$f -o $(RC_VL_DIR)/obj/`basename $$f .c`.o || exit 1; \
+	done
+	rm -f $(RC_VL_DIR)/librc.a && ar rcs $(RC_VL_DIR)/librc.a $(RC_VL_DIR)/obj/*.o
+	$(VERILATOR) $(VERILATOR_COV_FLAGS) $(VERILATOR_TOP_OPT) tb -Mdir $(RC_VL_DIR) \
+	  $(addprefix $(VERILATOR_PARAM_OPT),$(call rc_params,$(RC_VL_TEST))) \
+	  $(RC_SV_FILES) $(RC_VL_DIR)/librc.a -CFLAGS -O2
+	$(RC_VL_DIR)/Vtb $(call verilator_run_opts,$(RC_SEED),$(RC_VL_DIR)/coverage.dat) $(call rc_plusargs,$(RC_VL_TEST))

@@ -1,0 +1,916 @@
+// Top-level testbench classes for akb_rc
+package akb_rc_tb_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  // scenario generator and encoder model
+  import "DPI-C" function int rc_env_open(input string case_path, input int unsigned seed);
+  import "DPI-C" function int rc_env_param(input string name);
+  import "DPI-C" function void rc_env_reset();
+  import "DPI-C" function int rc_env_next_action(output bit [127:0] data, output bit [383:0] cfg, output int arg0,
+                                                 output int arg1);
+  import "DPI-C" function int rc_env_wait_done(input int kind, input int stream);
+  import "DPI-C" function void rc_env_req_taken();
+  import "DPI-C" function void rc_env_cmd_done(input int op, input int stream, input int refused);
+  import "DPI-C" function int rc_env_next_act(output bit [31:0] act, output bit last);
+  import "DPI-C" function void rc_env_on_sqp(input bit [127:0] sqp);
+  import "DPI-C" function void rc_env_on_mbqp(input bit [63:0] mbqp, input bit last, input longint cycle);
+  import "DPI-C" function int rc_env_next_stat(input longint cycle, output bit [63:0] rec, output int measure);
+  import "DPI-C" function void rc_env_on_report(input bit [255:0] rpt);
+  import "DPI-C" function int rc_env_busy();
+  import "DPI-C" function string rc_env_state();
+  import "DPI-C" function string rc_env_target(input int index);
+
+  // reference model
+  import "DPI-C" function void rc_model_reset(input int num_streams, input int slices_in_flight);
+  import "DPI-C" function void rc_model_commit(input int stream, input bit [383:0] cfg);
+  import "DPI-C" function int rc_model_init(input int stream);
+  import "DPI-C" function void rc_model_abandon(input int stream);
+  import "DPI-C" function void rc_model_flush_all();
+  import "DPI-C" function int rc_model_read(input int stream);
+  import "DPI-C" function void rc_model_refuse();
+  import "DPI-C" function void rc_model_request(input bit [127:0] req);
+  import "DPI-C" function void rc_model_activity(input bit [31:0] act, input int last);
+  import "DPI-C" function void rc_model_stat(input bit [63:0] rec);
+  import "DPI-C" function int rc_model_check_sqp(input bit [127:0] sqp);
+  import "DPI-C" function int rc_model_check_mbqp(input bit [63:0] mbqp, input int last);
+  import "DPI-C" function int rc_model_check_rpt(input bit [255:0] rpt);
+  import "DPI-C" function string rc_model_error();
+  import "DPI-C" function int rc_model_finish();
+  import "DPI-C" function int rc_model_pending();
+  import "DPI-C" function int rc_model_failures();
+  import "DPI-C" function int unsigned rc_model_err_bits();
+  import "DPI-C" function void rc_model_clear_err(input int unsigned bits);
+  import "DPI-C" function int unsigned rc_model_counter(input int index);
+  import "DPI-C" function void rc_model_write_counter(input int index, input int unsigned value);
+
+  // register map
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegCtrl = 12'h008;
+  localparam logic [11:0] RegStatus = 12'h00C;
+  localparam logic [11:0] RegErr = 12'h010;
+  localparam logic [11:0] RegErrFirst = 12'h014;
+  localparam logic [11:0] RegIrqEn = 12'h018;
+  localparam logic [11:0] RegParams = 12'h01C;
+  localparam logic [11:0] RegCmd = 12'h020;
+  localparam logic [11:0] RegCfgGen = 12'h024;
+  localparam logic [11:0] RegCfg0 = 12'h040;
+  localparam logic [11:0] RegCounter0 = 12'h080;
+  localparam int NumCounters = 7;
+  localparam string CounterNames[NumCounters] = '{"CNT_REQUESTS", "CNT_PICTURES", "CNT_RECORDS", "CNT_LOST",
+                                                  "CNT_UNDERFLOWS", "CNT_OVERFLOWS", "CNT_STUFFING"};
+  localparam string ErrNames[13] = '{"REQ_STREAM", "REQ_DISABLED", "REQ_TYPE", "REQ_RANGE", "REQ_ORDER", "ACT_COUNT",
+                                     "STAT_LOST", "STAT_STRAY", "STAT_MBCOUNT", "STAT_ABORTED", "CMD_REFUSED",
+                                     "CPB_UNDERFLOW", "BOUND_UNMET"};
+  localparam logic [31:0] ErrMask = 32'h0000_1FFF;
+
+  // actions of the scenario generator
+  localparam int ActDone = 0;
+  localparam int ActReq = 1;
+  localparam int ActCmd = 2;
+  localparam int ActWait = 3;
+  localparam int WaitStream = 0;
+  localparam int WaitAll = 1;
+  localparam int OpCommit = 1;
+  localparam int OpInit = 2;
+  localparam int OpAbandon = 3;
+  localparam int OpFlushAll = 4;
+  localparam int OpRead = 5;
+
+  // Run options from plusargs
+  class rc_options;
+    string       case_path = "";
+    string       case_name = "";
+    int unsigned seed = 1;
+    string       test = "mix";
+    int          gap_pct = 20;
+    int          bp_pct = 20;
+    longint      max_cycles = 4_000_000;
+    int          stall_cycles = 30_000;
+    int          max_errors = 3;
+    int          resets = 0;
+
+    function void load();
+      void'($value$plusargs("CASE=%s", case_path));
+      void'($value$plusargs("SEED=%d", seed));
+      void'($value$plusargs("TEST=%s", test));
+      void'($value$plusargs("GAP_PCT=%d", gap_pct));
+      void'($value$plusargs("BP_PCT=%d", bp_pct));
+      void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+      void'($value$plusargs("STALL_CYCLES=%d", stall_cycles));
+      void'($value$plusargs("MAX_ERRORS=%d", max_errors));
+      void'($value$plusargs("RESETS=%d", resets));
+      case_name = case_path;
+      for (int i = case_path.len() - 1; i >= 0; i--) begin
+        if (case_path[i] == "/") begin
+          case_name = case_path.substr(i + 1, case_path.len() - 1);
+          break;
+        end
+      end
+    endfunction
+  endclass
+
+  // Failure accounting shared by every component
+  class rc_log;
+    static int errors = 0;
+    static int max_errors = 3;
+    static bit stop_requested = 0;
+
+    static function void fail(string text);
+      errors++;
+      $error("TB FAIL: %s", text);
+      if (errors >= max_errors) stop_requested = 1;
+    endfunction
+
+    static function void note(string text);
+      $display("TB NOTE: %s", text);
+    endfunction
+  endclass
+
+  // Worst value of one port measurement against its limit
+  class rc_figure;
+    string  name;
+    longint limit;
+    longint worst;
+    longint worst_cycle;
+    longint samples;
+
+    function new(string name, longint limit);
+      this.name = name;
+      this.limit = limit;
+    endfunction
+
+    function void add(longint value, longint cycle);
+      samples++;
+      if (value > worst) begin
+        worst = value;
+        worst_cycle = cycle;
+      end
+    endfunction
+
+    function void print();
+      if (samples != 0) $display("TARGET %s %0d %0d %s", name, worst, limit, worst <= limit ? "pass" : "fail");
+    endfunction
+
+  endclass
+
+  // APB4 requester
+  class rc_apb;
+    virtual akb_rc_tb_if vif;
+    logic [31:0] rdata;
+    bit          slverr;
+    bit          timed_out;
+    int          epoch;
+    int          waited;
+
+    function new(virtual akb_rc_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle();
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite <= 1'b0;
+      vif.paddr <= '0;
+      vif.pwdata <= '0;
+      vif.pstrb <= '0;
+      vif.pprot <= '0;
+    endfunction
+
+    // Setup and access phases. A reset during the access ends it at once;
+    // max_wait counts the access-phase cycles with pready low.
+    task access(logic [11:0] addr, bit write, logic [31:0] data, int max_wait = 16, logic [3:0] strb = 4'hF);
+      int start_epoch = epoch;
+      timed_out = 0;
+      waited = 0;
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= write;
+      vif.paddr <= addr;
+      vif.pwdata <= write ? data : $urandom();
+      vif.pstrb <= write ? strb : 4'b0000;
+      vif.pprot <= $urandom();
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+        if (vif.pready === 1'b1) break;
+        waited++;
+        if (waited == max_wait + 1) begin
+          timed_out = 1;
+          rc_log::fail($sformatf("APB access to %03x took more than %0d cycles", addr, max_wait));
+        end
+      end
+      rdata = vif.prdata;
+      slverr = vif.pslverr;
+      idle();
+    endtask
+
+    task read(logic [11:0] addr, output logic [31:0] data);
+      access(addr, 0, '0);
+      data = rdata;
+      if (slverr) rc_log::fail($sformatf("read of %03x completed with pslverr", addr));
+    endtask
+
+    task write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+      access(addr, 1, data, 16, strb);
+      if (slverr) rc_log::fail($sformatf("write of %03x completed with pslverr", addr));
+    endtask
+
+    task expect_read(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, string what);
+      logic [31:0] data;
+      read(addr, data);
+      if ((data & mask) !== (expected & mask))
+        rc_log::fail($sformatf("%s: register %03x reads %08x, expected %08x (mask %08x)", what, addr, data, expected,
+                               mask));
+    endtask
+  endclass
+
+  // Observer of every port. Each handshake goes to the model and to the
+  // scenario generator in one fixed order per edge: the command that
+  // completes, the inputs, then the outputs. Inputs go first because an
+  // output may carry a beat taken at the same edge.
+  class rc_monitor;
+    virtual akb_rc_tb_if vif;
+    int          num_streams;
+    bit          measure;
+
+    // configuration shadow and command bookkeeping
+    logic [31:0] staging[12];
+    bit [383:0]  stream_cfg[256];
+    int          model_failures;
+
+    // counts since the last reset
+    longint      requests, answers, act_beats, mbqp_beats, records, reports;
+    longint      last_output;
+    longint      mismatches;
+
+    // port measurements
+    rc_figure    mbqp_gap;
+    rc_figure    bu_gap;
+    rc_figure    slice_gap;
+    rc_figure    sqp_latency;
+    rc_figure    stat_stalls;
+    longint      last_mbqp_cycle;
+    bit          last_mbqp_tlast = 1;
+    int          slice_mbs_queue[$];
+    longint      slice_req_cycle[$];
+    int          current_slice_mbs;
+    int          previous_slice_mbs;
+    longint      request_cycle[$];
+    bit          request_idle[$];
+    longint      last_busy;
+    int          stall_count;
+    bit          stat_measure;
+
+    function new(virtual akb_rc_tb_if vif, int num_streams);
+      this.vif = vif;
+      this.num_streams = num_streams;
+      mbqp_gap = new("mbqp_gap_in_basic_unit_cycles", 0);
+      bu_gap = new("basic_unit_decision_cycles", 16);
+      slice_gap = new("slice_to_slice_gap_cycles", 0);
+      sqp_latency = new("slice_qp_latency_cycles", 128);
+      stat_stalls = new("stat_stall_cycles", 0);
+      on_reset();
+    endfunction
+
+    function void on_reset();
+      model_failures = 0;
+      foreach (staging[i]) staging[i] = '0;
+      requests = 0;
+      answers = 0;
+      act_beats = 0;
+      mbqp_beats = 0;
+      records = 0;
+      reports = 0;
+      last_mbqp_tlast = 1;
+      slice_mbs_queue.delete();
+      slice_req_cycle.delete();
+      request_cycle.delete();
+      request_idle.delete();
+      last_busy = vif.cycle;
+    endfunction
+
+    function void model_failed(string port, string beat);
+      mismatches++;
+      model_failures = rc_model_failures();
+      rc_log::fail($sformatf("%s beat %s at cycle %0d: %s", port, beat, vif.cycle, rc_model_error()));
+    endfunction
+
+    // a kept check that failed when a later transfer arrived
+    function void model_late_failures();
+      if (rc_model_failures() == model_failures) return;
+      model_failures = rc_model_failures();
+      mismatches++;
+      rc_log::fail($sformatf("model check failed at cycle %0d: %s", vif.cycle, rc_model_error()));
+    endfunction
+
+    // One completed CMD write. The model decides INIT and READ; the other
+    // refusals follow from the op and the stream alone.
+    function void command(int op, int stream, bit refused);
+      bit expect_refused;
+      bit [383:0] cfg;
+      expect_refused = op < OpCommit || op > OpRead || stream >= num_streams;
+      if (expect_refused) rc_model_refuse();
+      else
+        case (op)
+          OpCommit: begin
+            foreach (staging[i]) cfg[32*i+:32] = staging[i];
+            stream_cfg[stream] = cfg;
+            rc_model_commit(stream, cfg);
+          end
+          OpInit: expect_refused = rc_model_init(stream) == 0;
+          OpAbandon: rc_model_abandon(stream);
+          OpFlushAll: rc_model_flush_all();
+          default: begin
+            expect_refused = rc_model_read(stream) == 0;
+            if (!expect_refused) foreach (staging[i]) staging[i] = stream_cfg[stream][32*i+:32];
+          end
+        endcase
+      if (refused != expect_refused)
+        rc_log::fail($sformatf("CMD op %0d stream %0d at cycle %0d: pslverr %0d, the model expects %0d", op, stream,
+                               vif.cycle, refused, expect_refused));
+    endfunction
+
+    function void apb_edge();
+      int index;
+      logic [31:0] value;
+      if (!(vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1)) return;
+      if (vif.paddr == RegCmd) begin
+        command(vif.pwdata[2:0], vif.pwdata[15:8], vif.pslverr);
+        return;
+      end
+      if (vif.pslverr) return;
+      if (vif.paddr >= RegCfg0 && vif.paddr < RegCfg0 + 48) begin
+        index = (vif.paddr - RegCfg0) / 4;
+        for (int b = 0; b < 4; b++) if (vif.pstrb[b]) staging[index][8*b+:8] = vif.pwdata[8*b+:8];
+      end else if (vif.paddr >= RegCounter0 && vif.paddr < RegCounter0 + 4 * NumCounters) begin
+        index = (vif.paddr - RegCounter0) / 4;
+        value = rc_model_counter(index);
+        for (int b = 0; b < 4; b++) if (vif.pstrb[b]) value[8*b+:8] = vif.pwdata[8*b+:8];
+        rc_model_write_counter(index, value);
+      end else if (vif.paddr == RegErr) begin
+        rc_model_clear_err(vif.pwdata & {{8{vif.pstrb[3]}}, {8{vif.pstrb[2]}}, {8{vif.pstrb[1]}}, {8{vif.pstrb[0]}}});
+      end
+    endfunction
+
+    function void output_edge();
+      bit [127:0] sqp;
+      bit [63:0] mbqp;
+      bit [255:0] rpt;
+      if (vif.sqp_tvalid === 1'b1 && vif.sqp_tready === 1'b1) begin
+        sqp = vif.sqp_tdata;
+        answers++;
+        last_output = vif.cycle;
+        if (rc_model_check_sqp(sqp) != 0) model_failed("sqp", $sformatf("%032x", sqp));
+        rc_env_on_sqp(sqp);
+        if (request_cycle.size() != 0) begin
+          if (request_idle[0]) sqp_latency.add(vif.cycle - request_cycle[0], vif.cycle);
+          void'(request_cycle.pop_front());
+          void'(request_idle.pop_front());
+        end
+      end
+      if (vif.mbqp_tvalid === 1'b1 && vif.mbqp_tready === 1'b1) begin
+        mbqp = vif.mbqp_tdata;
+        mbqp_beats++;
+        last_output = vif.cycle;
+        if (rc_model_check_mbqp(mbqp, int'(vif.mbqp_tlast)) != 0) model_failed("mbqp", $sformatf("%016x", mbqp));
+        rc_env_on_mbqp(mbqp, vif.mbqp_tlast, vif.cycle);
+        mbqp_timing(mbqp[7]);
+        last_mbqp_tlast = vif.mbqp_tlast;
+        last_mbqp_cycle = vif.cycle;
+      end
+      if (vif.rpt_tvalid === 1'b1 && vif.rpt_tready === 1'b1) begin
+        rpt = vif.rpt_tdata;
+        reports++;
+        last_output = vif.cycle;
+        if (rc_model_check_rpt(rpt) != 0) model_failed("rpt", $sformatf("%064x", rpt));
+        rc_env_on_report(rpt);
+      end
+    endfunction
+
+    // Gaps between QP beats. A slice boundary counts only when both slices
+    // have 64 macroblocks or more and the second was requested well before
+    // the first ended.
+    function void mbqp_timing(bit bu_start);
+      longint gap = vif.cycle - last_mbqp_cycle - 1;
+      longint req_cycle = 0;
+      if (last_mbqp_tlast) begin
+        previous_slice_mbs = current_slice_mbs;
+        current_slice_mbs = 0;
+        if (slice_mbs_queue.size() != 0) begin
+          current_slice_mbs = slice_mbs_queue.pop_front();
+          req_cycle = slice_req_cycle.pop_front();
+        end
+        if (measure && mbqp_beats > 1 && previous_slice_mbs >= 64 && current_slice_mbs >= 64
+            && req_cycle + 256 < last_mbqp_cycle)
+          slice_gap.add(gap, vif.cycle);
+      end else if (measure) begin
+        if (bu_start) bu_gap.add(gap, vif.cycle);
+        else mbqp_gap.add(gap, vif.cycle);
+      end
+    endfunction
+
+    function void input_edge();
+      bit [127:0] req;
+      bit [31:0] act;
+      bit [63:0] rec;
+      if (vif.req_tvalid === 1'b1 && vif.req_tready === 1'b1) begin
+        req = vif.req_tdata;
+        requests++;
+        rc_model_request(req);
+        rc_env_req_taken();
+        request_cycle.push_back(vif.cycle);
+        request_idle.push_back(requests == answers + 1 && vif.cycle - last_busy > 32);
+        slice_mbs_queue.push_back(req[99:82]);
+        slice_req_cycle.push_back(vif.cycle);
+      end
+      if (vif.act_tvalid === 1'b1 && vif.act_tready === 1'b1) begin
+        act = vif.act_tdata;
+        act_beats++;
+        rc_model_activity(act, int'(vif.act_tlast));
+      end
+      if (vif.stat_tvalid === 1'b1 && vif.stat_tready === 1'b1) begin
+        rec = vif.stat_tdata;
+        records++;
+        rc_model_stat(rec);
+        if (measure && stat_measure) stat_stalls.add(stall_count, vif.cycle);
+        stall_count = 0;
+      end else if (vif.stat_tvalid === 1'b1 && vif.rst_n === 1'b1) begin
+        stall_count++;
+      end
+      if (vif.stat_tvalid === 1'b1 || vif.mbqp_tvalid === 1'b1 || vif.rpt_tvalid === 1'b1 || requests != answers)
+        last_busy = vif.cycle;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n !== 1'b1) continue;
+        apb_edge();
+        input_edge();
+        output_edge();
+        model_late_failures();
+      end
+    endtask
+  endclass
+
+  // Environment and tests
+  class rc_env;
+    virtual akb_rc_tb_if vif;
+    rc_options   opt;
+    rc_apb       apb;
+    rc_monitor   mon;
+    int          num_streams;
+    int          slices_in_flight;
+    int          epoch;
+    logic [31:0] irq_enable;
+
+    // driver state
+    bit          act_have;
+    bit          stat_have;
+    bit          stat_pause;
+    bit          stat_stray;
+    bit          actions_running;
+    int          gap_pct;
+    int          bp_pct;
+
+    function new(virtual akb_rc_tb_if vif, int num_streams, int slices_in_flight);
+      this.vif = vif;
+      this.num_streams = num_streams;
+      this.slices_in_flight = slices_in_flight;
+      opt = new;
+      opt.load();
+      rc_log::max_errors = opt.max_errors;
+      gap_pct = opt.gap_pct;
+      bp_pct = opt.bp_pct;
+      apb = new(vif);
+      mon = new(vif, num_streams);
+    endfunction
+
+    function void build();
+      if (opt.case_path == "") $fatal(1, "no +CASE given");
+      if (rc_env_open(opt.case_path, opt.seed) != 0) $fatal(1, "case %s could not be opened", opt.case_path);
+      if (rc_env_param("NUM_STREAMS") != num_streams || rc_env_param("SLICES_IN_FLIGHT") != slices_in_flight)
+        $fatal(1, "case %s wants NUM_STREAMS=%0d SLICES_IN_FLIGHT=%0d, the block has %0d and %0d", opt.case_name,
+               rc_env_param("NUM_STREAMS"), rc_env_param("SLICES_IN_FLIGHT"), num_streams, slices_in_flight);
+      rc_model_reset(num_streams, slices_in_flight);
+      irq_enable = $urandom() & ErrMask;
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // drivers
+
+    task send_request(bit [127:0] beat);
+      int start_epoch = epoch;
+      while ($urandom_range(99) < gap_pct) begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+      end
+      vif.req_tvalid <= 1'b1;
+      vif.req_tdata <= beat;
+      do begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+      end while (vif.req_tready !== 1'b1);
+      vif.req_tvalid <= 1'b0;
+      vif.req_tdata <= {4{$urandom()}};
+    endtask
+
+    task drive_act();
+      bit [31:0] act;
+      bit last;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n !== 1'b1) begin
+          act_have = 0;
+          vif.act_tvalid <= 1'b0;
+          continue;
+        end
+        if (act_have && vif.act_tvalid === 1'b1 && vif.act_tready === 1'b1) act_have = 0;
+        if (!act_have && $urandom_range(99) >= gap_pct && rc_env_next_act(act, last) != 0) begin
+          act_have = 1;
+          vif.act_tdata <= act;
+          vif.act_tlast <= last;
+        end
+        vif.act_tvalid <= act_have;
+        if (!act_have) begin
+          vif.act_tdata <= $urandom();
+          vif.act_tlast <= $urandom();
+        end
+      end
+    endtask
+
+    // A reset test offers a stray record across the reset, so that it is
+    // taken in the first cycle that the input can take it.
+    task drive_stat();
+      bit [63:0] rec;
+      int measure;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n !== 1'b1) begin
+          stat_have = stat_stray;
+          mon.stat_measure = 0;
+          vif.stat_tvalid <= stat_stray;
+          vif.stat_tdata <= {32'h0, 8'h0, 24'h5A5A00};
+          continue;
+        end
+        if (stat_have && vif.stat_tvalid === 1'b1 && vif.stat_tready === 1'b1) begin
+          stat_have = 0;
+          stat_stray = 0;
+        end
+        if (!stat_have && !stat_pause && $urandom_range(99) >= gap_pct
+            && rc_env_next_stat(vif.cycle, rec, measure) != 0) begin
+          stat_have = 1;
+          mon.stat_measure = measure != 0;
+          vif.stat_tdata <= rec;
+        end
+        vif.stat_tvalid <= stat_have;
+        if (!stat_have) vif.stat_tdata <= {$urandom(), $urandom()};
+      end
+    endtask
+
+    task drive_ready();
+      forever begin
+        @(posedge vif.clk);
+        vif.sqp_tready <= $urandom_range(99) >= bp_pct;
+        vif.mbqp_tready <= $urandom_range(99) >= bp_pct;
+        vif.rpt_tready <= $urandom_range(99) >= bp_pct;
+      end
+    endtask
+
+    // No output beat for stall_cycles while work is left is a hang
+    task watchdog();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.cycle > opt.max_cycles) begin
+          dump_state("cycle limit");
+          $error("WATCHDOG: cycle limit %0d reached", opt.max_cycles);
+          $finish;
+        end
+        if (vif.cycle - mon.last_output > opt.stall_cycles && work_pending()) begin
+          dump_state("no progress");
+          $error("WATCHDOG: no output beat for %0d cycles", opt.stall_cycles);
+          $finish;
+        end
+        if (rc_log::stop_requested) begin
+          dump_state("failures");
+          $error("stopped after %0d failures", rc_log::errors);
+          $finish;
+        end
+      end
+    endtask
+
+    function bit work_pending();
+      return actions_running || rc_env_busy() != 0 || mon.requests != mon.answers;
+    endfunction
+
+    function void dump_state(string why);
+      $display("TB STATE (%s) at cycle %0d: %s", why, vif.cycle, rc_env_state());
+      $display("  block: requests %0d answered %0d, activity %0d, QPs %0d, records %0d, reports %0d", mon.requests,
+               mon.answers, mon.act_beats, mon.mbqp_beats, mon.records, mon.reports);
+      if (rc_model_finish() != 0) $display("  model: %s", rc_model_error());
+      $display("  ports: req %b/%b act %b/%b stat %b/%b sqp %b/%b mbqp %b/%b rpt %b/%b", vif.req_tvalid,
+               vif.req_tready, vif.act_tvalid, vif.act_tready, vif.stat_tvalid, vif.stat_tready, vif.sqp_tvalid,
+               vif.sqp_tready, vif.mbqp_tvalid, vif.mbqp_tready, vif.rpt_tvalid, vif.rpt_tready);
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // scenario actions
+
+    task command(int op, int stream, bit [127:0] data, bit [383:0] cfg);
+      int max_wait = 16;
+      int start_epoch = epoch;
+      logic [31:0] value;
+      if (op == OpCommit)
+        for (int i = 0; i < 12; i++) begin
+          apb.write(RegCfg0 + 12'(4 * i), cfg[32*i+:32]);
+          if (epoch != start_epoch) return;
+        end
+
+      // The statistics input is idle while the slices of the stream retire
+      if (op == OpAbandon || op == OpFlushAll) begin
+        stat_pause = 1;
+        while (stat_have) begin
+          @(posedge vif.clk);
+          if (epoch != start_epoch) return;
+        end
+        @(posedge vif.clk);
+        max_wait = op == OpAbandon ? slices_in_flight + 16 : num_streams + slices_in_flight + 16;
+      end
+      apb.access(RegCmd, 1, {16'h0, 8'(stream), 5'h0, 3'(op)}, max_wait);
+      stat_pause = 0;
+      if (epoch != start_epoch) return;
+      rc_env_cmd_done(op, stream, apb.slverr);
+      if (data[0] && !apb.slverr)
+        rc_log::fail($sformatf("CMD op %0d stream %0d at cycle %0d was not refused", op, stream, vif.cycle));
+      if (op == OpRead && !apb.slverr) begin
+        for (int i = 0; i < 12; i++) begin
+          apb.read(RegCfg0 + 12'(4 * i), value);
+          if (value !== cfg[32*i+:32])
+            rc_log::fail($sformatf("READ of stream %0d: CFG%0d reads %08x, committed %08x", stream, i, value,
+                                   cfg[32*i+:32]));
+        end
+        apb.expect_read(RegCfgGen, data[63:32], 32'hFFFF, $sformatf("READ of stream %0d", stream));
+      end
+    endtask
+
+    task wait_for(int kind, int stream);
+      int start_epoch = epoch;
+      int quiet = 0;
+      while (rc_env_wait_done(kind, stream) == 0) begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+      end
+      if (kind != WaitAll) return;
+      while (quiet < 64) begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+        if (act_have || stat_have || vif.sqp_tvalid === 1'b1 || vif.mbqp_tvalid === 1'b1 || vif.rpt_tvalid === 1'b1)
+          quiet = 0;
+        else quiet++;
+      end
+    endtask
+
+    task run_actions();
+      bit [127:0] data;
+      bit [383:0] cfg;
+      int arg0, arg1, kind;
+      int start_epoch = epoch;
+      actions_running = 1;
+      forever begin
+        kind = rc_env_next_action(data, cfg, arg0, arg1);
+        case (kind)
+          ActReq: send_request(data);
+          ActCmd: command(arg0, arg1, data, cfg);
+          ActWait: wait_for(arg0, arg1);
+          default: break;
+        endcase
+        if (epoch != start_epoch) break;
+      end
+      if (epoch == start_epoch) actions_running = 0;
+    endtask
+
+    // ----------------------------------------------------------------------
+    // setup and checks
+
+    task check_identity();
+      logic [31:0] params = {9'h0, 7'(slices_in_flight), 7'h0, 9'(num_streams)};
+      apb.expect_read(RegId, 32'h414B_5243, '1, "ID");
+      apb.expect_read(RegVersion, 32'h0000_0100, '1, "VERSION");
+      apb.expect_read(RegParams, params, '1, "PARAMS");
+
+      // unmapped and unaligned addresses complete with an error
+      apb.access(12'h030, 0, '0);
+      if (!apb.slverr) rc_log::fail("read of the unmapped address 030 completed without pslverr");
+      apb.access(RegCtrl + 12'h2, 1, 32'h1);
+      if (!apb.slverr) rc_log::fail("write to the unaligned address 00A completed without pslverr");
+      apb.write(RegId, 32'h0);
+      apb.expect_read(RegId, 32'h414B_5243, '1, "ID after a write");
+    endtask
+
+    task setup_block();
+      apb.write(RegIrqEn, irq_enable);
+      if (rc_env_param("counter_wrap") != 0)
+        for (int i = 0; i < NumCounters; i++) apb.write(RegCounter0 + 12'(4 * i), 32'hFFFF_FFFF - $urandom_range(40));
+      apb.write(RegCtrl, 32'h1);
+    endtask
+
+    task check_end();
+      logic [31:0] err;
+      logic [31:0] first;
+      logic [31:0] expected;
+      logic [31:0] status;
+      logic [31:0] value;
+
+      // nothing left for the block to send
+      if (rc_model_finish() != 0) rc_log::fail($sformatf("at the end of the test: %s", rc_model_error()));
+      if (rc_model_pending() != 0) rc_log::fail($sformatf("%0d beats were never compared", rc_model_pending()));
+      mon.model_failures = rc_model_failures();
+      if (mon.requests != mon.answers)
+        rc_log::fail($sformatf("%0d requests, %0d slice QPs", mon.requests, mon.answers));
+      if (mon.act_beats != mon.mbqp_beats)
+        rc_log::fail($sformatf("%0d activity beats, %0d macroblock QPs", mon.act_beats, mon.mbqp_beats));
+
+      apb.read(RegErr, err);
+      expected = rc_model_err_bits() & ErrMask;
+      if ((err & ErrMask) !== expected) rc_log::fail($sformatf("ERR reads %04x, expected %04x", err, expected));
+      check_expected_errors(err);
+      apb.read(RegErrFirst, first);
+      if (first[31] !== (err != 0) || (first[31] && (first[3:0] == 0 || first[3:0] > 13 || !err[first[3:0]-1])))
+        rc_log::fail($sformatf("ERR_FIRST reads %08x with ERR %04x", first, err));
+      if (vif.irq !== ((err & irq_enable) != 0))
+        rc_log::fail($sformatf("irq_o is %b with ERR %04x and IRQ_EN %04x", vif.irq, err, irq_enable));
+      for (int i = 0; i < NumCounters; i++) begin
+        apb.read(RegCounter0 + 12'(4 * i), value);
+        check_counter(i, value);
+      end
+      apb.read(RegStatus, status);
+      if (status[1:0] !== 2'b11 || status[15:8] !== 0)
+        rc_log::fail($sformatf("STATUS reads %08x after the test, expected idle and empty", status));
+    endtask
+
+    function void check_counter(int index, logic [31:0] value);
+      if (value !== rc_model_counter(index))
+        rc_log::fail($sformatf("%s reads %0d, the model counts %0d", CounterNames[index], value,
+                               rc_model_counter(index)));
+    endfunction
+
+    function void check_expected_errors(logic [31:0] err);
+      foreach (ErrNames[i])
+        if (rc_env_param({"expect.", ErrNames[i]}) != 0 && !err[i])
+          rc_log::fail($sformatf("the case expects ERR %s, the block never set it", ErrNames[i]));
+    endfunction
+
+    function void print_targets();
+      string line;
+      for (int i = 0; ; i++) begin
+        line = rc_env_target(i);
+        if (line == "") break;
+        $display("%s", line);
+        if (line.substr(line.len() - 4, line.len() - 1) == "fail") rc_log::fail(line);
+      end
+    endfunction
+
+    // Port targets. The case names the figures that must have samples.
+    function void check_port_targets();
+      rc_figure figures[5] = '{mon.mbqp_gap, mon.bu_gap, mon.slice_gap, mon.sqp_latency, mon.stat_stalls};
+      string keys[5] = '{"target.mbqp", "target.bu", "target.slice", "target.sqp", "target.stat"};
+      foreach (figures[i]) begin
+        figures[i].print();
+        if (figures[i].samples != 0 && figures[i].worst > figures[i].limit)
+          rc_log::fail($sformatf("%s: %0d against a limit of %0d, worst at cycle %0d", figures[i].name,
+                                 figures[i].worst, figures[i].limit, figures[i].worst_cycle));
+        if (figures[i].samples == 0 && rc_env_param(keys[i]) != 0)
+          rc_log::fail($sformatf("%s: no sample was taken", figures[i].name));
+      end
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // reset
+
+    task assert_reset(int cycles);
+      #($urandom_range(1500) * 1ps);
+      vif.rst_n = 1'b0;
+      epoch++;
+      apb.epoch = epoch;
+      apb.idle();
+      vif.req_tvalid <= 1'b0;
+      stat_pause = 0;
+      stat_stray = 1;
+      mon.on_reset();
+      rc_model_reset(num_streams, slices_in_flight);
+      rc_env_reset();
+      repeat (cycles) @(posedge vif.clk);
+      #300ps;
+    endtask
+
+    // The enable is written while the block is still in reset, so the access
+    // completes in the first cycle after it ends.
+    task release_and_enable();
+      fork
+        begin
+          @(posedge vif.clk);
+          apb.write(RegCtrl, 32'h1);
+          apb.write(RegIrqEn, irq_enable);
+        end
+        begin
+          repeat ($urandom_range(1, 3)) @(posedge vif.clk);
+          #($urandom_range(200, 1800) * 1ps);
+          vif.rst_n = 1'b1;
+        end
+      join
+    endtask
+
+    // ----------------------------------------------------------------------
+    // tests
+
+    task test_mix();
+      check_identity();
+      setup_block();
+      run_actions();
+    endtask
+
+    task test_reset_mid();
+      check_identity();
+      setup_block();
+      for (int r = 0; r <= opt.resets; r++) begin
+        actions_running = 1;
+        fork
+          run_actions();
+        join_none
+        if (r < opt.resets) begin
+          int cycles = $urandom_range(500, 6000);
+          while (cycles-- > 0 && actions_running) @(posedge vif.clk);
+          if (!actions_running) break;
+          assert_reset($urandom_range(2, 12));
+          release_and_enable();
+        end
+        @(posedge vif.clk);
+        while (actions_running) @(posedge vif.clk);
+      end
+    endtask
+
+    task test_first_cycle();
+      // an access held from inside the reset
+      assert_reset(4);
+      release_and_enable();
+      check_identity();
+      run_actions();
+    endtask
+
+    task test_targets();
+      mon.measure = 1;
+      gap_pct = 0;
+      bp_pct = 0;
+      check_identity();
+      setup_block();
+      run_actions();
+    endtask
+
+    task run();
+      build();
+      apb.idle();
+      vif.req_tvalid <= 1'b0;
+      vif.act_tvalid <= 1'b0;
+      vif.stat_tvalid <= 1'b0;
+      vif.sqp_tready <= 1'b0;
+      vif.mbqp_tready <= 1'b0;
+      vif.rpt_tready <= 1'b0;
+      fork
+        drive_act();
+        drive_stat();
+        drive_ready();
+        mon.run();
+        watchdog();
+      join_none
+
+      // a falling edge after time 0, so that no asynchronous reset misses it
+      vif.rst_n = 1'b1;
+      #400ps;
+      vif.rst_n = 1'b0;
+      repeat (5) @(posedge vif.clk);
+      #300ps;
+      vif.rst_n = 1'b1;
+      repeat (4) @(posedge vif.clk);
+      case (opt.test)
+        "mix": test_mix();
+        "reset_mid": test_reset_mid();
+        "first_cycle": test_first_cycle();
+        "targets": test_targets();
+        default: $fatal(1, "unknown test %s", opt.test);
+      endcase
+      check_end();
+      print_targets();
+      if (mon.measure) check_port_targets();
+      $display("TB SUMMARY test=%s case=%s seed=%0d requests=%0d qps=%0d records=%0d reports=%0d errors=%0d", opt.test,
+               opt.case_name, opt.seed, mon.requests, mon.mbqp_beats, mon.records, mon.reports, rc_log::errors);
+      if (rc_log::errors != 0) $fatal(1, "FAILED %s", opt.test);
+      $display("TB END test=%s: no testbench check failed", opt.test);
+      $finish;
+    endtask
+  endclass
+
+endpackage

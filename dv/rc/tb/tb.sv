@@ -1,0 +1,83 @@
+// Top-level testbench of akb_rc
+`timescale 1ns / 1ps
+
+module tb #(
+  parameter int unsigned NUM_STREAMS      = 256,
+  parameter int unsigned SLICES_IN_FLIGHT = 32
+);
+  import akb_rc_tb_pkg::*;
+
+  // 2 ns clock; the checks count cycles, not time
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  akb_rc_tb_if ports (.clk(clk));
+
+  initial ports.cycle = 0;
+  always @(posedge clk) ports.cycle <= ports.cycle + 1;
+
+  akb_rc #(
+    .NUM_STREAMS     (NUM_STREAMS),
+    .SLICES_IN_FLIGHT(SLICES_IN_FLIGHT)
+  ) dut (
+    .clk_i             (clk),
+    .rst_ni            (ports.rst_n),
+    .req_axis_tdata_i  (ports.req_tdata),
+    .req_axis_tvalid_i (ports.req_tvalid),
+    .req_axis_tready_o (ports.req_tready),
+    .sqp_axis_tdata_o  (ports.sqp_tdata),
+    .sqp_axis_tvalid_o (ports.sqp_tvalid),
+    .sqp_axis_tready_i (ports.sqp_tready),
+    .act_axis_tdata_i  (ports.act_tdata),
+    .act_axis_tlast_i  (ports.act_tlast),
+    .act_axis_tvalid_i (ports.act_tvalid),
+    .act_axis_tready_o (ports.act_tready),
+    .mbqp_axis_tdata_o (ports.mbqp_tdata),
+    .mbqp_axis_tlast_o (ports.mbqp_tlast),
+    .mbqp_axis_tvalid_o(ports.mbqp_tvalid),
+    .mbqp_axis_tready_i(ports.mbqp_tready),
+    .stat_axis_tdata_i (ports.stat_tdata),
+    .stat_axis_tvalid_i(ports.stat_tvalid),
+    .stat_axis_tready_o(ports.stat_tready),
+    .rpt_axis_tdata_o  (ports.rpt_tdata),
+    .rpt_axis_tvalid_o (ports.rpt_tvalid),
+    .rpt_axis_tready_i (ports.rpt_tready),
+    .paddr_i           (ports.paddr),
+    .psel_i            (ports.psel),
+    .penable_i         (ports.penable),
+    .pwrite_i          (ports.pwrite),
+    .pwdata_i          (ports.pwdata),
+    .pstrb_i           (ports.pstrb),
+    .pprot_i           (ports.pprot),
+    .prdata_o          (ports.prdata),
+    .pready_o          (ports.pready),
+    .pslverr_o         (ports.pslverr),
+    .irq_o             (ports.irq)
+  );
+
+  akb_rc_tb_sva sva (
+    .clk_i        (clk),
+    .rst_ni       (ports.rst_n),
+    .sqp_tdata_i  (ports.sqp_tdata),
+    .sqp_tvalid_i (ports.sqp_tvalid),
+    .sqp_tready_i (ports.sqp_tready),
+    .mbqp_tdata_i (ports.mbqp_tdata),
+    .mbqp_tlast_i (ports.mbqp_tlast),
+    .mbqp_tvalid_i(ports.mbqp_tvalid),
+    .mbqp_tready_i(ports.mbqp_tready),
+    .rpt_tdata_i  (ports.rpt_tdata),
+    .rpt_tvalid_i (ports.rpt_tvalid),
+    .rpt_tready_i (ports.rpt_tready),
+    .req_tready_i (ports.req_tready),
+    .act_tready_i (ports.act_tready),
+    .stat_tready_i(ports.stat_tready),
+    .pready_i     (ports.pready),
+    .irq_i        (ports.irq)
+  );
+
+  initial begin
+    rc_env env;
+    env = new(ports, NUM_STREAMS, SLICES_IN_FLIGHT);
+    env.run();
+  end
+endmodule
