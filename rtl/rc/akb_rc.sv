@@ -72,6 +72,7 @@ module akb_rc
   logic enable;
   logic [NUM_STREAMS-1:0] cfg_valid;
   logic [NUM_STREAMS-1:0] init_toggle;
+  logic [NUM_STREAMS-1:0] init_ack;
   logic reg_cfg_req;
   logic reg_cfg_we;
   stream_t reg_cfg_stream;
@@ -194,6 +195,7 @@ module akb_rc
       .enable_o          (enable),
       .cfg_valid_o       (cfg_valid),
       .init_toggle_o     (init_toggle),
+      .init_ack_i        (init_ack),
       .cfg_req_o         (reg_cfg_req),
       .cfg_we_o          (reg_cfg_we),
       .cfg_stream_o      (reg_cfg_stream),
@@ -269,6 +271,7 @@ module akb_rc
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .init_toggle_i     (init_toggle),
+      .init_ack_o        (init_ack),
       .reg_cfg_req_i     (reg_cfg_req),
       .reg_cfg_we_i      (reg_cfg_we),
       .reg_cfg_stream_i  (reg_cfg_stream),
@@ -461,10 +464,11 @@ module akb_rc
   `AKB_ASSERT(a_no_act_in_reset, !rst_n |-> !act_axis_tready_o, clk_i, 1'b1)
   `AKB_ASSERT(a_no_stat_in_reset, !rst_n |-> !stat_axis_tready_o, clk_i, 1'b1)
   `AKB_ASSERT(a_no_output_in_reset,
-              !rst_n |-> !(sqp_axis_tvalid_o || mbqp_axis_tvalid_o || rpt_axis_tvalid_o), clk_i, 1'b1)
+              !rst_n |-> !(sqp_axis_tvalid_o || mbqp_axis_tvalid_o || rpt_axis_tvalid_o), clk_i,
+              1'b1)
   `AKB_ASSERT_HANDSHAKE(a_sqp, sqp_axis_tvalid_o, sqp_axis_tready_i, sqp_axis_tdata_o, clk_i, rst_n)
-  `AKB_ASSERT_HANDSHAKE(a_mbqp, mbqp_axis_tvalid_o, mbqp_axis_tready_i,
-                        {mbqp_axis_tlast_o, mbqp_axis_tdata_o}, clk_i, rst_n)
+  `AKB_ASSERT_HANDSHAKE(a_mbqp, mbqp_axis_tvalid_o, mbqp_axis_tready_i, {
+                        mbqp_axis_tlast_o, mbqp_axis_tdata_o}, clk_i, rst_n)
   `AKB_ASSERT_HANDSHAKE(a_rpt, rpt_axis_tvalid_o, rpt_axis_tready_i, rpt_axis_tdata_o, clk_i, rst_n)
   /* verilator lint_on SYNCASYNCNET */
 

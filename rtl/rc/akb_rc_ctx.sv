@@ -13,7 +13,8 @@ module akb_rc_ctx
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [NUM_STREAMS-1:0] init_toggle_i,
+    input  logic [NUM_STREAMS-1:0] init_toggle_i,
+    output logic [NUM_STREAMS-1:0] init_ack_o,
 
     // configuration table port of the register block
     input  logic          reg_cfg_req_i,
@@ -115,8 +116,9 @@ module akb_rc_ctx
   );
 
   // fresh state
+  assign init_ack_o = ack_q;
   assign toggle = init_toggle_i[AddrW'(engine_stream)];
-  assign fresh  = toggle != ack_q[AddrW'(engine_stream)];
+  assign fresh = toggle != ack_q[AddrW'(engine_stream)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

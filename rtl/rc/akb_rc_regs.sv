@@ -33,6 +33,7 @@ module akb_rc_regs
     output logic                            enable_o,
     output logic          [NUM_STREAMS-1:0] cfg_valid_o,
     output logic          [NUM_STREAMS-1:0] init_toggle_o,
+    input  logic          [NUM_STREAMS-1:0] init_ack_i,
     output logic                            cfg_req_o,
     output logic                            cfg_we_o,
     output stream_t                         cfg_stream_o,
@@ -314,11 +315,14 @@ module akb_rc_regs
         gen_q <= cfg_rdata_i.gen + GenW'(1);
       end
 
-      // the first commit makes the state fresh, as INIT does
+      // The first commit makes the state fresh, as INIT does. A toggle that
+      // the engine has not acknowledged yet already asks for a fresh state,
+      // and toggling it back would cancel the request.
       if (write_done) begin
         cfg_valid_q[IdxW'(cmd_stream_q)] <= 1'b1;
       end
-      if ((write_done && !cmd_committed) || init_done) begin
+      if (((write_done && !cmd_committed) || init_done) &&
+          init_toggle_q[IdxW'(cmd_stream_q)] == init_ack_i[IdxW'(cmd_stream_q)]) begin
         init_toggle_q[IdxW'(cmd_stream_q)] <= !init_toggle_q[IdxW'(cmd_stream_q)];
       end
     end
