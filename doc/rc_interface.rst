@@ -314,7 +314,9 @@ Picture report (``rpt_axis``)
    * - [31:16]
      - ``cfg_gen`` that the completion read
    * - [63:32]
-     - ``position``: records consumed when the completion job was made
+     - ``position``: records taken when the completion job was made, counting
+       the record that made it (a job made by an abandoned head counts the
+       records taken so far)
    * - [95:64]
      - ``pic_bits``, the size S charged to the CPB, saturated to 32 bits
    * - [127:96]
@@ -381,7 +383,8 @@ macroblocks before it have been issued; the reported position says when.
 Macroblock QPs. Each activity beat of a slice gets one QP beat, in order.
 The beat's basic unit is the one that covers its index in the slice. Beats
 past ``slice_mbs`` take the slice's last basic unit, and when ``tlast`` comes
-early the slice's remaining basic units are dropped.
+early the slice's remaining basic units are dropped. A dropped basic unit was
+still decided, and the next one chains from its QP.
 
 Snapshots. A snapshot of picture P of stream s returns ``position``, the
 number of statistics records accepted on ``stat_axis`` whose effects are
@@ -399,7 +402,8 @@ queue. The queue's oldest entry is the head.
   soon as it is the head, without waiting for a record.
 - A macroblock record fits an entry when the streams are equal and
   ``first_mb <= address < first_mb + slice_mbs``. A slice record fits an
-  entry when the streams are equal.
+  entry when the streams are equal. An abandoned entry and a synthetic entry
+  fit no record.
 - A record that fits the head is taken by the head. A record that does not
   fit the head but fits a later entry retires every entry before the first
   such entry as lost, and is then taken by it. A record that fits no entry,
@@ -412,8 +416,9 @@ queue. The queue's oldest entry is the head.
   whose macroblock count differs from ``slice_mbs`` flags the picture invalid
   (error STAT_MBCOUNT); its bits still count.
 - Retiring a slice as lost (error STAT_LOST, counted in CNT_LOST) flags its
-  picture lost and drops its sums. A synthetic entry (see ABANDON) is retired
-  the same way, without the count or the error.
+  picture lost and drops its sums; an error slice retired as lost sets the
+  error and counts too. A synthetic entry (see ABANDON) is retired the same
+  way, without the count or the error.
 - Retiring the last slice of a picture, in any of these ways, makes the
   picture's completion job: its sums, its flags, and the picture's issue
   sums (macroblocks, QP sum), which travel from the issue side with the last
@@ -859,7 +864,9 @@ refused.
      - ABANDON
      - Marks every in-flight entry of the stream abandoned and, if the stream
        has an open picture, closes it with a synthetic last-slice entry. The
-       slices retire as lost and their pictures complete flagged lost.
+       slices retire as lost and their pictures complete flagged lost. A
+       picture closed by a synthetic entry has no issue sums (its job has no
+       macroblocks and a zero QP sum), and no mean is stored for it.
    * - 4
      - FLUSH_ALL
      - ABANDON for every stream.
