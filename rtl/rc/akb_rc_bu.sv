@@ -280,7 +280,8 @@ module akb_rc_bu
       slice_q <= slice_i;
       left_q <= slice_i.req.slice_mbs;
       first_unit_q <= 1'b1;
-      if (slice_i.req.first_slice) begin
+      // an error slice leaves the forwarded state of its stream alone
+      if (slice_i.req.first_slice && !slice_i.error) begin
         prog_q <= prog_from_plan(slice_i);
       end
     end

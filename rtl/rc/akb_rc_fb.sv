@@ -103,6 +103,7 @@ module akb_rc_fb
   logic d_valid_q;
   logic [StatInW-1:0] d_data_q;
   logic [Depth-1:0] d_fit_q;
+  logic [Depth-1:0] d_fit;
   logic d_partial_q;
   logic d_load;
   logic d_stray;
@@ -206,6 +207,7 @@ module akb_rc_fb
       offset = {1'b0, in_mb.mb_addr} - {1'b0, ifq_entries_i[i].first_mb};
       in_range = !offset[MbW] && (offset[MbW-1:0] < ifq_entries_i[i].slice_mbs);
       in_fit[i] = (CountW'(i) < ifq_count_i) && !ifq_entries_i[i].synthetic &&
+          !ifq_entries_i[i].abandoned &&
           (ifq_entries_i[i].stream == in_stream) &&
           ((in_mb.kind == StatKindSlice) || ((in_mb.kind == StatKindMb) && in_range));
     end
@@ -222,9 +224,16 @@ module akb_rc_fb
   // what the record in the decision stage does
   assign d_mb = rc_stat_mb_t'(d_data_q);
   assign d_slice = rc_stat_slice_t'(d_data_q);
-  assign fit_head = d_fit_q[0];
-  assign fit_later = (d_fit_q[Depth-1:1] != '0);
-  assign d_stray = d_valid_q && (d_fit_q == '0);
+  // An entry marked abandoned after the record's fit was taken fits no more.
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      d_fit[i] = d_fit_q[i] && !ifq_entries_i[i].abandoned;
+    end
+  end
+
+  assign fit_head  = d_fit[0];
+  assign fit_later = (d_fit[Depth-1:1] != '0);
+  assign d_stray   = d_valid_q && (d_fit == '0);
 
   // An abandoned or synthetic head goes first. The record then waits unless
   // it fits nothing at all, in which case it is dropped in the same cycle.
