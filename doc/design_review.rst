@@ -211,3 +211,103 @@ through in the same way before the fix went in.
        outcome of a clear in that cycle.
      - ``make synth``; ``collide`` (every read and clear against the lag),
        ``regs``
+
+Akebia-RC
+---------
+
+The rate-control block's plan had its own review, by a reviewer who saw only
+the requirements, the plan and the encoder's statistics sideband. Each
+finding is fixed in the design. The tests named here are the Akebia-RC
+top-level tests of ``make test`` (``rc/NAME``, see ``dv/rc/README.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC1
+     - CIF preview with four slices a picture: the first slice of picture
+       P+1 writes its issue sums back before the last record of P returns,
+       so P's update takes its mean QP from P+1, and the basic-unit snapshots
+       of P+1 count P's bits.
+     - high
+     - A picture's issue sums travel with its last slice in the issue sums
+       queue, its feedback sums in its completion job, and the picture sums
+       of the feedback unit are tagged with the picture's ``pic_seq``, so a
+       snapshot counts only its own picture.
+     - ``rc/live_pictures`` (multi-slice pictures of one stream with two
+       pictures live), ``rc/mix``
+   * - RC2
+     - A slice that never reports back (a descriptor rejected by the
+       encoder, statistics disabled, the encoder reset alone) blocks the one
+       in-flight queue and so every stream.
+     - high
+     - A record that fits a later entry retires the entries before it as
+       lost, a record that fits none is dropped as stray, and ABANDON and
+       FLUSH_ALL retire what is left.
+     - ``rc/lost_slices`` (no records, no slice record, stray records),
+       ``rc/abandon_flush``
+   * - RC3
+     - P's last record is record n and the engine is busy; P+1's plan
+       reports n+3 but counts P at its target, while a replay at n+3 sees P
+       complete, so the plan cannot be replayed.
+     - high
+     - Completion jobs run before plans, a plan starts only when the
+       completion queue is empty and the feedback unit is settled, and it
+       reports the stream's completion count and configuration generation.
+     - ``rc/plan_wait``, and every plan of every test, replayed by the model
+       at its reported position
+   * - RC4
+     - CBR at QP 30 with a change limit of 3 meets a scene cut four times as
+       complex: the bound needs QP 42, the limit gives 33, and the picture is
+       2.8 times its bound, so the CPB underflows.
+     - high
+     - The QP is taken from the model, then the change limit, then the CPB
+       bounds, then the QP range, which always wins and reports ``unmet``.
+     - ``rc/scene_cut``, ``rc/cpb_empty``
+   * - RC5
+     - The model fits macroblock bits but the target was the whole picture,
+       so every preview overshoots by its headers, start codes and extra
+       bits.
+     - medium
+     - The plan solves for the macroblock share, the target less the extra
+       bits and the type's smoothed non-macroblock bits.
+     - ``rc/vbr_extra_bits``
+
+Three faults of Akebia-RC were found after its RTL ran at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RL1
+     - COMMIT of a new stream and then INIT before its first plan: both
+       toggled the stream's fresh-state request, which cancelled out, and
+       the first plan read an unwritten model word.
+     - high
+     - The engine's acknowledge goes to the register block, and a toggle
+       still waiting for it is left alone.
+     - ``rc/mix``, ``rc/init_busy``
+   * - RL2
+     - A later slice of stream 0 after two error slices of invalid streams:
+       an error slice with ``first_slice`` set overwrote the progress that
+       the basic-unit control forwards between slices of one stream.
+     - high
+     - An error slice leaves the forwarded progress alone.
+     - ``rc/one_stream``, ``rc/errors``
+   * - RL3
+     - A record of an abandoned slice that is not the head retired every
+       live entry before it as lost.
+     - medium
+     - Abandoned and synthetic entries fit no record, as the specification
+       now states.
+     - ``rc/abandon_flush``
