@@ -424,13 +424,35 @@ module akb_rc_regs
     increment[CNT_STUFFING] = stuffing_q;
   end
 
+  // A counter write is registered with the events, so that the APB inputs
+  // do not reach the counter adders in the access cycle. Reads come at least
+  // two cycles after a write, so the delay is not seen.
+  logic [NumCounters-1:0] counter_write_q;
+  logic [ RcApbDataW-1:0] counter_wdata_q;
+  logic [ RcApbDataW-1:0] counter_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_write_q <= '0;
+      counter_wdata_q <= '0;
+      counter_mask_q  <= '0;
+    end else begin
+      for (int i = 0; i < NumCounters; i++) begin
+        counter_write_q[i] <= wr && counter_hit && (counter_index == counter_e'(i));
+      end
+      counter_wdata_q <= pwdata_i;
+      counter_mask_q  <= byte_mask;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       counter_q <= '0;
     end else begin
       for (int i = 0; i < NumCounters; i++) begin
-        if (wr && counter_hit && counter_index == counter_e'(i)) begin
-          counter_q[i] <= ((counter_q[i] & ~byte_mask) | (pwdata_i & byte_mask)) + increment[i];
+        if (counter_write_q[i]) begin
+          counter_q[i] <= ((counter_q[i] & ~counter_mask_q) | (counter_wdata_q & counter_mask_q)) +
+              increment[i];
         end else begin
           counter_q[i] <= counter_q[i] + increment[i];
         end
