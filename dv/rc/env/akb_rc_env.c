@@ -398,7 +398,7 @@ static void draw_cfg(rc_stream *st, rc_cfg *c)
 {
     char word[32];
     int qd, qp_low, target_qp;
-    double w[3], n[3], scale, mix, bpm;
+    double w[3], n[3], bpm;
     memset(c, 0, sizeof *c);
     c->enable = 1;
     c->mode = MODE_CBR;
@@ -420,16 +420,21 @@ static void draw_cfg(rc_stream *st, rc_cfg *c)
         n[PIC_B] = n[PIC_P] * st->b_frames / (st->b_frames + 1);
         n[PIC_P] -= n[PIC_B];
     }
-    w[PIC_I] = st->cplx[PIC_I] / st->cplx[PIC_P];
-    w[PIC_P] = 1.0;
-    w[PIC_B] = st->cplx[PIC_B] / st->cplx[PIC_P];
-    mix = (n[0] * w[0] + n[1] * w[1] + n[2] * w[2]) / (n[0] + n[1] + n[2]);
-    scale = 1.0 / mix;
-    if (st->gop == GOP_INTRA) scale = 1.0 / w[PIC_I];
-    for (int t = 0; t < 3; t++) c->ratio[t] = clampi((int)lround(256.0 * log2(w[t] * scale)), -2048, 2047);
+    /* Picture sizes at the target QP include the bits outside the
+       macroblocks (slice headers, padding, extra bits), which no QP can
+       reduce, so the ratios and the rate are taken from whole pictures. */
     target_qp = case_draw("target_qp", 24, 36);
-    bpm = st->cplx[PIC_P] * pow(2.0, -(target_qp - 4) / 6.0) * mix * 1.1;
-    c->rate_bits = (uint32_t)fmax(16.0, st->pic_mbs * bpm);
+    {
+        int slices_lo, slices_hi;
+        double overhead;
+        case_range("slices", 1, 2, &slices_lo, &slices_hi);
+        overhead = (slices_lo + slices_hi) / 2.0 * (8.0 * (4 + 17.5) + 4) + 32;
+        for (int t = 0; t < 3; t++)
+            w[t] = st->pic_mbs * st->cplx[t] * pow(2.0, -(target_qp - 4) / 6.0) * 1.1 + overhead;
+    }
+    bpm = (n[0] * w[0] + n[1] * w[1] + n[2] * w[2]) / (n[0] + n[1] + n[2]);
+    for (int t = 0; t < 3; t++) c->ratio[t] = clampi((int)lround(256.0 * log2(w[t] / bpm)), -2048, 2047);
+    c->rate_bits = (uint32_t)fmax(16.0, bpm);
     c->peak_bits = c->mode == MODE_VBR ? (uint32_t)((uint64_t)c->rate_bits * case_draw("peak_pct", 150, 200) / 100)
                                        : c->rate_bits;
     {
@@ -1053,7 +1058,7 @@ static uint64_t mb_record(rc_slice *s, int i)
     int seen = s->qp_seen < s->act_beats ? s->qp_seen : s->act_beats;
     int qp = s->qp[i < seen ? i : seen - 1];
     double bits = s->cplx[i] * pow(2.0, -(qp - 4) / 6.0) * (0.85 + 0.3 * rng_unit());
-    uint32_t b = (uint32_t)fmin(fmax(bits, 0.0), 1048575.0);
+    uint32_t b = (uint32_t)lround(fmin(fmax(bits, 0.0), 1048575.0));
     s->bit_sum = s->bit_sum + b < s->bit_sum ? 0xFFFFFFFFu : s->bit_sum + b;
     return 1 | (uint64_t)(s->stream & 255) << 2 | (uint64_t)((s->first_mb + i) & 0x3FFFF) << 10 |
            (uint64_t)b << 28 | (uint64_t)(rng_pct(10) ? 1 : 0) << 48;

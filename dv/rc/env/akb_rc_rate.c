@@ -11,7 +11,7 @@ static void command(int op, int stream, const uint32_t *cfg, int num_streams)
 {
     int refused = 0;
     if (op < RC_OP_COMMIT || op > RC_OP_READ || stream >= num_streams) {
-        rc_model_refuse();
+        rc_model_refuse(stream);
         refused = 1;
     } else if (op == RC_OP_COMMIT) {
         rc_model_commit(stream, cfg);

@@ -39,6 +39,7 @@ enum {
 enum { RETIRE_DONE, RETIRE_ABORTED, RETIRE_LOST };
 
 #define MAX_STREAMS 256
+#define ERROR_LATENCY 64
 #define ERROR_SLICE_QP 26
 
 #define GROW(array, length, capacity)                                          \
@@ -101,6 +102,8 @@ typedef struct slice {
     int stream, pic_type, idr, first, last, act_valid, pic_act;
     uint32_t pic_mbs, width_mbs, first_mb, slice_mbs, extra_bits;
     int error, err_code, error_qp;
+    uint64_t edge;
+    size_t error_event;
     struct picture *picture;
     uint32_t m_start;
     int dispatched, retired, answered;
@@ -144,7 +147,7 @@ typedef struct picture {
     uint32_t beat_index;
 
     /* issue side */
-    int closed, issue_done, mean_taken, mean_valid, mean;
+    int closed, closed_by_abandon, issue_done, mean_taken, mean_valid, mean;
     uint32_t mbs, beats_done;
     int64_t qp_sum, act_sum;
 
@@ -158,6 +161,7 @@ typedef struct picture {
     /* completion and report */
     int job_made, job_by_record, job_applied, job_lost, job_invalid, job_aborted;
     uint32_t job_position, job_bytes, job_mb_bits;
+    uint64_t job_edge;
     size_t job_version;
     uint32_t report[8], observed_report[8];
     int report_observed, report_compared, report_taken;
@@ -199,10 +203,19 @@ typedef struct {
     int low, width;
 } field_spec;
 
+/* an error since ERR was last zero, with the edges it can have been found at */
+typedef struct {
+    int bit, stream;
+    uint64_t earliest, latest;
+} error_event;
+
 static struct {
     int num_streams, slices_in_flight;
     stream_context streams[MAX_STREAMS];
     uint32_t position, err, counters[COUNTERS];
+    uint64_t edge;
+    error_event *errors;
+    size_t error_count, error_capacity;
 
     slice **slices;
     uint64_t slice_base;
@@ -376,7 +389,23 @@ static void compare_fields(const char *what, const field_spec *fields, const uin
     }
 }
 
-static void set_err(int bit) { model.err |= 1u << bit; }
+static size_t set_err_between(int bit, int stream, uint64_t earliest, uint64_t latest)
+{
+    error_event *e;
+    model.err |= 1u << bit;
+    GROW(model.errors, model.error_count, model.error_capacity);
+    e = &model.errors[model.error_count];
+    e->bit = bit;
+    e->stream = stream;
+    e->earliest = earliest;
+    e->latest = latest;
+    return model.error_count++;
+}
+
+static void set_err(int bit, int stream)
+{
+    set_err_between(bit, stream, model.edge, model.edge + ERROR_LATENCY);
+}
 
 /* Configuration */
 
@@ -494,6 +523,7 @@ static void free_all(void)
     free(model.reports);
     free(model.pending);
     free(model.epochs);
+    free(model.errors);
     memset(&model, 0, sizeof model);
 }
 
@@ -580,6 +610,7 @@ static void make_job(picture *p, int by_record)
     p->job_made = 1;
     p->job_by_record = by_record;
     p->job_position = model.position;
+    p->job_edge = model.edge;
     p->job_version = stream->version_count - 1;
     p->job_lost = p->lost;
     p->job_invalid = p->invalid;
@@ -602,7 +633,7 @@ static void retire_head(int kind, uint32_t bytes, uint32_t mbs, int by_record)
     if (e.slice)
         e.slice->retired = 1;
     if (kind == RETIRE_LOST && !e.synthetic) {
-        set_err(ERR_STAT_LOST);
+        set_err(ERR_STAT_LOST, e.stream);
         model.counters[CNT_LOST]++;
     }
     if (e.error)
@@ -613,13 +644,13 @@ static void retire_head(int kind, uint32_t bytes, uint32_t mbs, int by_record)
         p->bytes += bytes;
         if (mbs != e.slice_mbs) {
             p->invalid = 1;
-            set_err(ERR_STAT_MBCOUNT);
+            set_err(ERR_STAT_MBCOUNT, e.stream);
         }
         break;
     case RETIRE_ABORTED:
         p->bytes += bytes;
         p->aborted = 1;
-        set_err(ERR_STAT_ABORTED);
+        set_err(ERR_STAT_ABORTED, e.stream);
         p->bits -= (int64_t)e.mb_sum;
         record_bits(p);
         break;
@@ -687,6 +718,8 @@ static void check_issue_done(picture *p)
     if (p->issue_done || !p->closed || p->slices_ended != p->slice_count)
         return;
     p->issue_done = 1;
+    if (p->closed_by_abandon)
+        return;
     stream->mean = (int)rc_model_exp2(rc_model_log2((uint64_t)p->act_sum) - rc_model_log2(p->mbs));
     stream->mean_valid = 1;
 }
@@ -878,7 +911,7 @@ static void compute_plan(picture *p, const rc_config *c, const model_state *stat
     e->lastqp[t] = p->qp;
     e->lastv[t] = 1;
     if (p->unmet)
-        set_err(ERR_BOUND_UNMET);
+        set_err_between(ERR_BOUND_UNMET, p->stream, p->slices[0]->edge, model.edge);
 }
 
 /* Completion jobs a plan at this position must and may include */
@@ -1144,6 +1177,7 @@ static int apply_job(picture *p)
     model_state state;
     int t = 0, act_valid = 0, pic_act = 0, underflow = 0, updated;
     int64_t T = 0, extra = 0, S, stuffing = 0, meanq = 0;
+    int64_t mbs = p->mbs, qp_sum = p->qp_sum;
     uint32_t *r = p->report;
 
     if (!p->job_made || p->job_applied || !p->plan_done || !p->issue_done || p->beats_done != p->mbs)
@@ -1175,10 +1209,13 @@ static int apply_job(picture *p)
         state.debt = sat_signed(state.debt - asr(state.debt, c->vbr_decay) + (S - c->rate_bits), 40);
     }
 
-    if (p->mbs > 0)
-        meanq = floor_div(256 * (p->qp_sum + 12 * (int64_t)p->mbs), p->mbs) - 3072;
+    /* A synthetic close carries no issue sums */
+    if (p->closed_by_abandon)
+        mbs = qp_sum = 0;
+    if (mbs > 0)
+        meanq = floor_div(256 * (qp_sum + 12 * mbs), mbs) - 3072;
     updated = (c->mode == MODE_CBR || c->mode == MODE_VBR) && !p->job_lost && !p->job_invalid &&
-              !p->job_aborted && p->mbs > 0;
+              !p->job_aborted && mbs > 0;
     if (updated) {
         int alpha = c->alpha > 64 ? c->alpha : 64;
         int64_t nonmb = max64(8 * (int64_t)p->job_bytes - p->job_mb_bits, 0);
@@ -1202,7 +1239,7 @@ static int apply_job(picture *p)
     p->job_applied = 1;
 
     if (underflow) {
-        set_err(ERR_CPB_UNDERFLOW);
+        set_err_between(ERR_CPB_UNDERFLOW, p->stream, p->job_edge, model.edge);
         model.counters[CNT_UNDERFLOWS]++;
     }
     if (stuffing > 0) {
@@ -1369,6 +1406,7 @@ void rc_model_request(const uint32_t *req)
     s->first_mb = (uint32_t)field(req, 64, 18);
     s->slice_mbs = (uint32_t)field(req, 82, 18);
     s->extra_bits = (uint32_t)field(req, 100, 28);
+    s->edge = model.edge;
     model.counters[CNT_REQUESTS]++;
     stream = s->stream < model.num_streams ? &model.streams[s->stream] : NULL;
 
@@ -1386,7 +1424,7 @@ void rc_model_request(const uint32_t *req)
         error = ERR_REQ_DISABLED;
 
     if (error >= 0) {
-        set_err(error);
+        s->error_event = set_err_between(error, s->stream, model.edge, UINT64_MAX);
         s->error = 1;
         s->err_code = error + 1;
         s->error_qp = ERROR_SLICE_QP;
@@ -1437,7 +1475,7 @@ void rc_model_activity(const uint32_t *act, int last)
         s->first_beat = beat_end();
     s->beats++;
     if (b.last ? s->beats != s->slice_mbs : s->beats == s->slice_mbs)
-        set_err(ERR_ACT_COUNT);
+        set_err(ERR_ACT_COUNT, s->stream);
 
     if (s->error) {
         b.done = 1;
@@ -1484,7 +1522,7 @@ void rc_model_stat(const uint32_t *rec)
             if (entry_fits(&model.queue[fit], kind, stream, address))
                 break;
     if (fit == model.queue_count) {
-        set_err(ERR_STAT_STRAY);
+        set_err(ERR_STAT_STRAY, stream);
     } else {
         for (; fit > 0; fit--)
             retire_head(RETIRE_LOST, 0, 0, 1);
@@ -1516,13 +1554,17 @@ void rc_model_reset(int num_streams, int slices_in_flight)
     model.slices_in_flight = slices_in_flight < 1 ? 1 : slices_in_flight;
 }
 
-void rc_model_refuse(void) { set_err(ERR_CMD_REFUSED); }
+/* The access can have waited up to 16 cycles before the edge it completed at */
+void rc_model_refuse(int stream)
+{
+    set_err_between(ERR_CMD_REFUSED, stream, model.edge > 16 ? model.edge - 16 : 0, model.edge);
+}
 
 void rc_model_commit(int stream, const uint32_t *cfg)
 {
     stream_context *context;
     if (stream < 0 || stream >= model.num_streams) {
-        rc_model_refuse();
+        rc_model_refuse(stream);
         return;
     }
     context = &model.streams[stream];
@@ -1542,12 +1584,12 @@ int rc_model_init(int stream)
 {
     stream_context *context;
     if (stream < 0 || stream >= model.num_streams) {
-        rc_model_refuse();
+        rc_model_refuse(stream);
         return 0;
     }
     context = &model.streams[stream];
     if (!context->committed || context->open || context->in_flight > 0 || context->held > 0) {
-        rc_model_refuse();
+        rc_model_refuse(stream);
         return 0;
     }
     context->mean_valid = 0;
@@ -1558,7 +1600,7 @@ int rc_model_init(int stream)
 int rc_model_read(int stream)
 {
     if (stream < 0 || stream >= model.num_streams || !model.streams[stream].committed) {
-        rc_model_refuse();
+        rc_model_refuse(stream);
         return 0;
     }
     return 1;
@@ -1584,6 +1626,7 @@ static void abandon_stream(int stream)
         context->open = 0;
         context->open_picture = NULL;
         p->closed = 1;
+        p->closed_by_abandon = 1;
         check_issue_done(p);
     }
 }
@@ -1591,7 +1634,7 @@ static void abandon_stream(int stream)
 void rc_model_abandon(int stream)
 {
     if (stream < 0 || stream >= model.num_streams) {
-        rc_model_refuse();
+        rc_model_refuse(stream);
         return;
     }
     abandon_stream(stream);
@@ -1622,6 +1665,8 @@ int rc_model_check_sqp(const uint32_t *sqp)
     s->answered = 1;
     s->observed = 1;
     memcpy(s->observed_words, sqp, sizeof s->observed_words);
+    if (s->error)
+        model.errors[s->error_event].latest = model.edge;
     if (!s->dispatched)
         fail("sqp of request %zu (stream %d): sent before the request could be dispatched", s->number,
              s->stream);
@@ -1724,7 +1769,35 @@ int rc_model_failures(void) { return model.failures; }
 
 uint32_t rc_model_err_bits(void) { return model.err; }
 
-void rc_model_clear_err(uint32_t bits) { model.err &= ~bits; }
+void rc_model_clear_err(uint32_t bits)
+{
+    model.err &= ~bits;
+    if (model.err == 0)
+        model.error_count = 0;
+}
+
+void rc_model_edge(uint64_t cycle) { model.edge = cycle; }
+
+/* An error can be the first when no other was surely found before it. Of
+   errors found in one cycle the lowest bit wins, so a tie accepts both. */
+int rc_model_check_err_first(uint32_t value)
+{
+    uint64_t first_latest = UINT64_MAX;
+    if (model.error_count == 0)
+        return !(value >> 31);
+    for (size_t i = 0; i < model.error_count; i++)
+        if (model.errors[i].latest < first_latest)
+            first_latest = model.errors[i].latest;
+    if (!(value >> 31))
+        return 0;
+    for (size_t i = 0; i < model.error_count; i++) {
+        const error_event *e = &model.errors[i];
+        if (e->earliest <= first_latest && (value & 15) == (uint32_t)e->bit + 1 &&
+            ((value >> 8) & 255) == (uint32_t)e->stream)
+            return 1;
+    }
+    return 0;
+}
 
 uint32_t rc_model_counter(int index) { return index >= 0 && index < COUNTERS ? model.counters[index] : 0; }
 
@@ -1766,7 +1839,9 @@ int rc_model_next_mbqp(uint32_t *mbqp, int *last)
     if (model.mbqp_next >= beat_end())
         return 0;
     b = beat_at(model.mbqp_next);
-    if (!b->slice->error) {
+    if (!b->slice->dispatched)
+        return 0;
+    if (!b->done) {
         slice *s = b->slice;
         picture *p = s->picture;
         force_plan(p);

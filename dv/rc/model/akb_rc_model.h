@@ -16,7 +16,7 @@ int rc_model_init(int stream);
 void rc_model_abandon(int stream);
 void rc_model_flush_all(void);
 int rc_model_read(int stream);
-void rc_model_refuse(void);
+void rc_model_refuse(int stream);
 
 /* Transfers taken on the inputs, in the order they moved */
 void rc_model_request(const uint32_t *req);
@@ -40,9 +40,14 @@ int rc_model_pending(void);
 /* Failures since reset */
 int rc_model_failures(void);
 
-/* Registers: expected ERR bits and counters (index = (address - 0x80) / 4) */
+/* Registers: expected ERR bits and counters (index = (address - 0x80) / 4).
+   rc_model_edge gives the cycle of the transfers that follow, and
+   rc_model_check_err_first returns 1 when an ERR_FIRST value is one the
+   block may hold. */
 uint32_t rc_model_err_bits(void);
 void rc_model_clear_err(uint32_t bits);
+void rc_model_edge(uint64_t cycle);
+int rc_model_check_err_first(uint32_t value);
 uint32_t rc_model_counter(int index);
 void rc_model_write_counter(int index, uint32_t value);
 

@@ -28,7 +28,7 @@ package akb_rc_tb_pkg;
   import "DPI-C" function void rc_model_abandon(input int stream);
   import "DPI-C" function void rc_model_flush_all();
   import "DPI-C" function int rc_model_read(input int stream);
-  import "DPI-C" function void rc_model_refuse();
+  import "DPI-C" function void rc_model_refuse(input int stream);
   import "DPI-C" function void rc_model_request(input bit [127:0] req);
   import "DPI-C" function void rc_model_activity(input bit [31:0] act, input int last);
   import "DPI-C" function void rc_model_stat(input bit [63:0] rec);
@@ -41,6 +41,8 @@ package akb_rc_tb_pkg;
   import "DPI-C" function int rc_model_failures();
   import "DPI-C" function int unsigned rc_model_err_bits();
   import "DPI-C" function void rc_model_clear_err(input int unsigned bits);
+  import "DPI-C" function void rc_model_edge(input longint cycle);
+  import "DPI-C" function int rc_model_check_err_first(input int unsigned value);
   import "DPI-C" function int unsigned rc_model_counter(input int index);
   import "DPI-C" function void rc_model_write_counter(input int index, input int unsigned value);
 
@@ -313,7 +315,7 @@ package akb_rc_tb_pkg;
       bit expect_refused;
       bit [383:0] cfg;
       expect_refused = op < OpCommit || op > OpRead || stream >= num_streams;
-      if (expect_refused) rc_model_refuse();
+      if (expect_refused) rc_model_refuse(stream);
       else
         case (op)
           OpCommit: begin
@@ -449,6 +451,7 @@ package akb_rc_tb_pkg;
       forever begin
         @(posedge vif.clk);
         if (vif.rst_n !== 1'b1) continue;
+        rc_model_edge(vif.cycle);
         apb_edge();
         input_edge();
         output_edge();
@@ -741,6 +744,9 @@ package akb_rc_tb_pkg;
       apb.read(RegErrFirst, first);
       if (first[31] !== (err != 0) || (first[31] && (first[3:0] == 0 || first[3:0] > 13 || !err[first[3:0]-1])))
         rc_log::fail($sformatf("ERR_FIRST reads %08x with ERR %04x", first, err));
+      else if (rc_model_check_err_first(first) == 0)
+        rc_log::fail($sformatf("ERR_FIRST reads %08x (%s, stream %0d), which the model does not expect as the first error",
+                               first, first[31] ? ErrNames[first[3:0]-1] : "none", first[15:8]));
       if (vif.irq !== ((err & irq_enable) != 0))
         rc_log::fail($sformatf("irq_o is %b with ERR %04x and IRQ_EN %04x", vif.irq, err, irq_enable));
       for (int i = 0; i < NumCounters; i++) begin
@@ -887,10 +893,7 @@ package akb_rc_tb_pkg;
         watchdog();
       join_none
 
-      // a falling edge after time 0, so that no asynchronous reset misses it
-      vif.rst_n = 1'b1;
-      #400ps;
-      vif.rst_n = 1'b0;
+      // the power-on reset comes from the top
       repeat (5) @(posedge vif.clk);
       #300ps;
       vif.rst_n = 1'b1;

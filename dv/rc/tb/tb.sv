@@ -9,9 +9,20 @@ module tb #(
 
   // 2 ns clock; the checks count cycles, not time
   logic clk = 1'b0;
-  always #1 clk = ~clk;
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   akb_rc_tb_if ports (.clk(clk));
+
+  // Power-on reset. The reset falls at 1 ns, in a time step of its own and
+  // two nanoseconds before the first rising clock edge, so that every
+  // simulator orders the asynchronous reset ahead of the first sample.
+  initial begin
+    ports.rst_n = 1'b1;
+    #1 ports.rst_n = 1'b0;
+  end
 
   initial ports.cycle = 0;
   always @(posedge clk) ports.cycle <= ports.cycle + 1;
