@@ -879,10 +879,13 @@ COMMIT, INIT and READ complete within 16 cycles of the access. ABANDON and
 FLUSH_ALL first wait until a request that the request unit has checked is
 dispatched (a first slice still waiting for its plan or for the two-picture
 rule does not hold them), then mark and close. While they run, ``req_axis``
-takes no request, and a request taken in the cycle of the access is ordered
-before the command. Entries of a slice still issuing are marked too; they
+takes no request. Entries of a slice still issuing are marked too; they
 retire once their last QP and sums are out. A request taken after the command
-is not affected.
+is not affected. For a request that was taken before the command and has not
+had its slice QP response yet, the order is free: it can be dispatched before
+the marks (and be marked) or after them (and not be marked), depending on
+whether its plan has run. Software that needs one outcome waits for the
+responses of its requests before it writes the command.
 
 Reset
 -----
