@@ -42,6 +42,7 @@ module akb_rc_aq
   `include "akb_assert.svh"
 
   localparam int unsigned AddrW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam int unsigned TableDepth = 2 ** (AddrW + 1);
   localparam int unsigned ActLaW = 14;
   localparam int unsigned DiffW = ActLogW + 2;
   localparam int unsigned ProdW = DiffW + 6;
@@ -137,24 +138,18 @@ module akb_rc_aq
   logic busy;
   slice_ctx_t pop_ctx;
 
-  // tables
-  logic sums_ram_en;
-  logic sums_ram_we;
-  logic [AddrW-1:0] sums_ram_addr;
-  logic [$bits(sums_word_t)-1:0] sums_ram_rdata;
+  // table
+  logic ram_en;
+  logic ram_we;
+  logic [AddrW:0] ram_addr;
+  logic [$bits(sums_word_t)-1:0] ram_rdata;
   sums_word_t sums_rdata;
-  logic mean_ram_en;
-  logic mean_ram_we;
-  logic [AddrW-1:0] mean_ram_addr;
-  logic [$bits(mean_word_t)-1:0] mean_ram_rdata;
   mean_word_t mean_rdata;
   logic [NUM_STREAMS-1:0] mean_valid_q;
-  logic sums_wr_valid_q;
-  stream_t sums_wr_stream_q;
-  sums_word_t sums_wr_q;
-  logic mean_wr_valid_q;
-  stream_t mean_wr_stream_q;
-  mean_word_t mean_wr_q;
+  logic wr_valid_q;
+  logic wr_mean_q;
+  stream_t wr_stream_q;
+  logic [$bits(sums_word_t)-1:0] wr_data_q;
 
   // current basic unit
   logic cur_valid_q;
@@ -255,8 +250,7 @@ module akb_rc_aq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign busy = (sums_wr_valid_q && sums_wr_stream_q == bu_i.stream) ||
-      (mean_wr_valid_q && mean_wr_stream_q == bu_i.stream) ||
+  assign busy = (wr_valid_q && wr_stream_q == bu_i.stream) ||
       (cur_valid_q && !cur_q.error && cur_q.stream == bu_i.stream) ||
       holds(
       s1_q, bu_i.stream
@@ -326,95 +320,71 @@ module akb_rc_aq
   end
 
   // -------------------------------------------------------------------------
-  // tables, with reads ahead of the buffered writes
+  // table, with reads ahead of the buffered write
 
+  // The lower half of the table holds the running sums of each stream's open
+  // picture and the upper half the mean of its last complete picture. Both
+  // share one macro column because a flop array of the means alone costs more
+  // than the extra row of macros.
   always_comb begin
-    sums_ram_en   = 1'b0;
-    sums_ram_we   = 1'b0;
-    sums_ram_addr = AddrW'(bu_i.stream);
-    if (pop && need_sums_read) begin
-      sums_ram_en = 1'b1;
-    end else if (sums_wr_valid_q) begin
-      sums_ram_en   = 1'b1;
-      sums_ram_we   = 1'b1;
-      sums_ram_addr = AddrW'(sums_wr_stream_q);
-    end
-  end
-
-  always_comb begin
-    mean_ram_en   = 1'b0;
-    mean_ram_we   = 1'b0;
-    mean_ram_addr = AddrW'(bu_i.stream);
-    if (pop && need_mean_read) begin
-      mean_ram_en = 1'b1;
-    end else if (mean_wr_valid_q) begin
-      mean_ram_en   = 1'b1;
-      mean_ram_we   = 1'b1;
-      mean_ram_addr = AddrW'(mean_wr_stream_q);
+    ram_en   = 1'b0;
+    ram_we   = 1'b0;
+    ram_addr = {need_mean_read, AddrW'(bu_i.stream)};
+    if (pop && (need_sums_read || need_mean_read)) begin
+      ram_en = 1'b1;
+    end else if (wr_valid_q) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = {wr_mean_q, AddrW'(wr_stream_q)};
     end
   end
 
   akb_ram_sp #(
-      .DEPTH(NUM_STREAMS),
+      .DEPTH(TableDepth),
       .WIDTH($bits(sums_word_t))
-  ) u_sums (
+  ) u_table (
       .clk_i  (clk_i),
-      .en_i   (sums_ram_en),
-      .we_i   (sums_ram_we),
-      .addr_i (sums_ram_addr),
-      .wdata_i(sums_wr_q),
-      .rdata_o(sums_ram_rdata)
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(wr_data_q),
+      .rdata_o(ram_rdata)
   );
 
-  akb_ram_sp #(
-      .DEPTH(NUM_STREAMS),
-      .WIDTH($bits(mean_word_t))
-  ) u_means (
-      .clk_i  (clk_i),
-      .en_i   (mean_ram_en),
-      .we_i   (mean_ram_we),
-      .addr_i (mean_ram_addr),
-      .wdata_i(mean_wr_q),
-      .rdata_o(mean_ram_rdata)
-  );
-
-  assign sums_rdata = sums_word_t'(sums_ram_rdata);
-  assign mean_rdata = mean_word_t'(mean_ram_rdata);
+  assign sums_rdata = sums_word_t'(ram_rdata);
+  assign mean_rdata = mean_word_t'(ram_rdata[$bits(mean_word_t)-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sums_wr_valid_q <= 1'b0;
-      mean_wr_valid_q <= 1'b0;
-      mean_valid_q    <= '0;
+      wr_valid_q   <= 1'b0;
+      mean_valid_q <= '0;
     end else begin
-      if (advance && s4_end && !s4_q.pic_last) begin
-        sums_wr_valid_q <= 1'b1;
-      end else if (sums_ram_we) begin
-        sums_wr_valid_q <= 1'b0;
+      if (advance && s4_end) begin
+        wr_valid_q <= 1'b1;
+      end else if (ram_we) begin
+        wr_valid_q <= 1'b0;
       end
-      if (advance && s4_end && s4_q.pic_last) begin
-        mean_wr_valid_q <= 1'b1;
-      end else if (mean_ram_we) begin
-        mean_wr_valid_q <= 1'b0;
-      end
-      if (mean_ram_we) begin
-        mean_valid_q[AddrW'(mean_wr_stream_q)] <= 1'b1;
+      if (ram_we && wr_mean_q) begin
+        mean_valid_q[AddrW'(wr_stream_q)] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance && s4_end) begin
-      sums_wr_stream_q <= s4_q.stream;
-      mean_wr_stream_q <= s4_q.stream;
-      sums_wr_q <= '{
-          act_sum: s4_q.act_after,
-          count: s4_q.count_after,
-          qp_sum: qp_after,
-          mean_on: s4_q.mean_on,
-          mean: s4_q.mean
-      };
-      mean_wr_q <= '{mean: s4_q.mean_new, toggle: s4_q.toggle};
+      wr_mean_q   <= s4_q.pic_last;
+      wr_stream_q <= s4_q.stream;
+      if (s4_q.pic_last) begin
+        wr_data_q <= $bits(sums_word_t)'(mean_word_t'{mean: s4_q.mean_new, toggle: s4_q.toggle});
+      end else begin
+        wr_data_q <= sums_word_t'{
+            act_sum: s4_q.act_after,
+            count: s4_q.count_after,
+            qp_sum: qp_after,
+            mean_on: s4_q.mean_on,
+            mean: s4_q.mean
+        };
+      end
     end
   end
 
@@ -499,9 +469,8 @@ module akb_rc_aq
   // -------------------------------------------------------------------------
   // pipeline
 
-  assign s4_end = s4_q.valid && s4_q.last && !s4_q.error;
-  assign s4_ok = !s4_end || (s4_q.pic_last ? (!mean_wr_valid_q && (!sums_valid_q || sums_ready_i))
-                                           : !sums_wr_valid_q);
+  assign s4_end  = s4_q.valid && s4_q.last && !s4_q.error;
+  assign s4_ok   = !s4_end || (!wr_valid_q && (!s4_q.pic_last || !sums_valid_q || sums_ready_i));
   assign advance = (!out_valid_q || mbqp_axis_tready_i) && s4_ok;
 
   // stage 1: activity log and sums
@@ -629,6 +598,8 @@ module akb_rc_aq
       s3_q <= s3_next;
       s4_q <= s4_next;
       out_valid_q <= s4_q.valid;
+    end else if (mbqp_axis_tready_i) begin
+      out_valid_q <= 1'b0;
     end
   end
 
@@ -697,8 +668,7 @@ module akb_rc_aq
   assign err_o = err_q;
 
   assign idle_o = !nxt_valid_q && !cur_valid_q && !drop_q && !s1_q.valid && !s2_q.valid &&
-      !s3_q.valid && !s4_q.valid && !out_valid_q && !sums_wr_valid_q && !mean_wr_valid_q &&
-      !sums_valid_q;
+      !s3_q.valid && !s4_q.valid && !out_valid_q && !wr_valid_q && !sums_valid_q;
 
   // checks
   /* verilator lint_off SYNCASYNCNET */
