@@ -156,6 +156,10 @@ module akb_rc_fb
   rc_snap_req_t snap_req_q;
   logic [BitsW-1:0] snap_stored;
   logic [BitsW-1:0] snap_live;
+  logic snap_add_q;
+  logic [BitsW-1:0] snap_stored_q;
+  logic [BitsW-1:0] snap_live_q;
+  logic [PosW-1:0] snap_position_q;
   logic snap_rvalid_q;
   rc_snap_t snap_q;
 
@@ -413,13 +417,18 @@ module akb_rc_fb
   assign snap_live = (head_valid && !head.error && (head.stream == snap_req_q.stream) &&
                       (head.pic_seq == snap_req_q.pic_seq)) ? head_bits_q : '0;
 
+  // The two parts and the position are caught in the read cycle and added in
+  // the next one, so the stream compare and the saturating add do not share a
+  // cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_read_q   <= 1'b0;
+      snap_add_q    <= 1'b0;
       snap_rvalid_q <= 1'b0;
     end else begin
       snap_read_q   <= snap_take;
-      snap_rvalid_q <= snap_read_q;
+      snap_add_q    <= snap_read_q;
+      snap_rvalid_q <= snap_add_q;
     end
   end
 
@@ -428,8 +437,13 @@ module akb_rc_fb
       snap_req_q <= snap_req_i;
     end
     if (snap_read_q) begin
-      snap_q.bits     <= add_sat(snap_stored, snap_live);
-      snap_q.position <= position_q;
+      snap_stored_q   <= snap_stored;
+      snap_live_q     <= snap_live;
+      snap_position_q <= position_q;
+    end
+    if (snap_add_q) begin
+      snap_q.bits     <= add_sat(snap_stored_q, snap_live_q);
+      snap_q.position <= snap_position_q;
     end
   end
 
@@ -509,8 +523,8 @@ module akb_rc_fb
   assign err_o = err_q;
   assign ev_record_o = ev_record_q;
   assign ev_lost_o = ev_lost_q;
-  assign idle_o = in_empty && !d_valid_q && !comp_valid_q && !snap_read_q && !snap_rvalid_q &&
-      !head_valid;
+  assign idle_o = in_empty && !d_valid_q && !comp_valid_q && !snap_read_q && !snap_add_q &&
+      !snap_rvalid_q && !head_valid;
 
   // checks
   /* verilator lint_off SYNCASYNCNET */
@@ -523,6 +537,8 @@ module akb_rc_fb
   `AKB_ASSERT(a_pop_held, ifq_pop_o |-> head_valid, clk_i, rst_ni)
   `AKB_ASSERT(a_partial_held, d_partial_q |-> d_valid_q, clk_i, rst_ni)
   `AKB_ASSERT(a_snap_whole, snap_read_q |-> !d_partial_q, clk_i, rst_ni)
+  `AKB_ASSERT(a_snap_one, snap_take |-> !(snap_read_q || snap_add_q || snap_rvalid_q), clk_i,
+              rst_ni)
   `AKB_ASSERT(a_base_single_source, !(load_q && head_read), clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
