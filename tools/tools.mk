@@ -15,6 +15,8 @@ SIM_RANDOM_INIT_OPTS ?= --two-state=random:$(SIM_INIT_SEED) --two-state-module a
 SIM_TOP_OPT ?= --top
 SIM_SEED_OPT ?= --seed
 SIM_PARAM_OPT ?= -G
+# the option that loads a shared library of DPI functions, before its path
+SIM_SV_LIB_OPT ?= -sv_lib
 export SIM_TOP_OPT SIM_SEED_OPT SIM_PARAM_OPT
 
 # elaboration check and synthesis
