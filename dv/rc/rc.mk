@@ -6,14 +6,20 @@ RC_CASES := dv/tests/cases
 RC_SEED ?= 1
 RC_BUILD := $(BUILD)/rc-common
 
-# C sources of the scenario generator and the model, less standalone drivers
+# C sources of the scenario generator and the model, less standalone drivers.
+# They are compiled once into $(RC_BUILD): a shared library for the simulator's
+# DPI imports and an archive for the standalone programs and Verilator.
 RC_C_ALL := $(wildcard $(RC_DIR)/env/*.c $(RC_DIR)/model/*.c)
 RC_C_LIB := $(if $(RC_C_ALL),$(shell grep -L -E '^int[[:space:]]+main[^_[:alnum:]]' $(RC_C_ALL)))
+RC_C_HEADERS := $(wildcard $(RC_DIR)/env/*.h $(RC_DIR)/model/*.h)
 RC_C_FLAGS := -O2 -std=c11 -Wall -I$(RC_DIR)/env -I$(RC_DIR)/model
+RC_OBJECTS := $(patsubst %.c,$(RC_BUILD)/obj/%.o,$(notdir $(RC_C_LIB)))
+RC_SHARED := $(RC_BUILD)/librc.so
+RC_ARCHIVE := $(RC_BUILD)/librc.a
 RC_SV_FILES := -F rtl/akb_rc.f -F rtl/prim/models.f -F $(RC_DIR)/tb/tb.f
 
 # Test table: name, case, test, plusargs
-RC_TESTS :=
+RC_TESTS := model_selftest
 rc_add = $(eval RC_TESTS += $1)$(eval RC_CASE_$1 := $2)$(eval RC_TEST_$1 := $3)$(eval RC_ARGS_$1 := $4)
 
 # random traffic
@@ -60,11 +66,34 @@ rc_case = $(RC_CASES)/$(RC_CASE_$1).case
 rc_params = $(shell sed -n 's/^[[:space:]]*build\.\([A-Z_]*\)[[:space:]]*=[[:space:]]*\([0-9]*\).*/\1=\2/p' $(call rc_case,$1))
 rc_plusargs = +CASE=$(call rc_case,$1) +SEED=$(RC_SEED) +TEST=$(RC_TEST_$1) $(RC_ARGS_$1)
 
-RC_RUN = nice $(SIM_CMD) $(RC_SV_FILES) $(RC_C_LIB) $(SIM_TOP_OPT) tb $(SIM_SEED_OPT) $(RC_SEED) \
-  $(addprefix $(SIM_PARAM_OPT),$(call rc_params,$1)) $(call rc_plusargs,$1)
+RC_RUN = nice $(SIM_CMD) $(RC_SV_FILES) $(SIM_SV_LIB_OPT) $(abspath $(RC_SHARED:.so=)) $(SIM_TOP_OPT) tb \
+  $(SIM_SEED_OPT) $(RC_SEED) $(addprefix $(SIM_PARAM_OPT),$(call rc_params,$1)) $(call rc_plusargs,$1)
+
+$(RC_BUILD)/obj/%.o: $(RC_DIR)/env/%.c $(RC_C_HEADERS)
+	@mkdir -p $(dir $@)
+	gcc $(RC_C_FLAGS) -fPIC -c $< -o $@
+
+$(RC_BUILD)/obj/%.o: $(RC_DIR)/model/%.c $(RC_C_HEADERS)
+	@mkdir -p $(dir $@)
+	gcc $(RC_C_FLAGS) -fPIC -c $< -o $@
+
+$(RC_SHARED): $(RC_OBJECTS)
+	gcc -shared -o $@ $^ -lm
+
+$(RC_ARCHIVE): $(RC_OBJECTS)
+	rm -f $@ && ar rcs $@ $^
+
+$(addprefix $(RESULTS)/rc/,$(filter-out model_selftest,$(RC_TESTS))): $(RC_SHARED)
 
 $(RESULTS)/rc/%: FORCE
 	$(call check,rc/$*,$(call RC_RUN,$*))
+
+# The self-test is compiled inside the check, so that a build error fails it
+RC_SELFTEST_BIN := $(RC_BUILD)/akb_rc_model_test
+
+$(RESULTS)/rc/model_selftest: $(RC_ARCHIVE) FORCE
+	$(call check,rc/model_selftest,gcc $(RC_C_FLAGS) -o $(RC_SELFTEST_BIN) $(RC_DIR)/model/akb_rc_model_test.c \
+	  $(RC_ARCHIVE) -lm && $(RC_SELFTEST_BIN))
 
 .PHONY: rc-test rc-list rc-rate rc-verilator
 
@@ -79,26 +108,23 @@ rc-list:
 RC_RATE_BIN := $(RC_BUILD)/akb_rc_rate
 RC_RATE_CASE ?= $(RC_CASES)/rc_rate.case
 
-$(RC_RATE_BIN): $(RC_DIR)/env/akb_rc_rate.c $(RC_C_LIB)
-	@mkdir -p $(dir $@)
+$(RC_RATE_BIN): $(RC_DIR)/env/akb_rc_rate.c $(RC_ARCHIVE)
 	gcc $(RC_C_FLAGS) -o $@ $^ -lm
 
 rc-rate: $(RC_RATE_BIN)
 	$(RC_RATE_BIN) $(RC_RATE_CASE) $(RC_SEED)
 
-# Verilator build and run of one test, for coverage later. The C sources are
-# compiled as C into a library first, because Verilator compiles its own
-# sources as C++.
+# Verilator build and run of one test, for coverage later. The run goes on
+# past a failed assertion so that its coverage is written, and the log then
+# decides, because Verilator exits 0 after $error.
 RC_VL_TEST ?= mix
 RC_VL_DIR = $(abspath $(BUILD))/rc-verilator/$(RC_VL_TEST)
 
-rc-verilator: $(RC_C_LIB)
-	@mkdir -p $(RC_VL_DIR)/obj
-	for f in $(RC_C_LIB); do \
-	  gcc $(RC_C_FLAGS) -c $$f -o $(RC_VL_DIR)/obj/`basename $$f .c`.o || exit 1; \
-	done
-	rm -f $(RC_VL_DIR)/librc.a && ar rcs $(RC_VL_DIR)/librc.a $(RC_VL_DIR)/obj/*.o
+rc-verilator: $(RC_ARCHIVE)
+	@mkdir -p $(RC_VL_DIR)
 	$(VERILATOR) $(VERILATOR_COV_FLAGS) $(VERILATOR_TOP_OPT) tb -Mdir $(RC_VL_DIR) \
 	  $(addprefix $(VERILATOR_PARAM_OPT),$(call rc_params,$(RC_VL_TEST))) \
-	  $(RC_SV_FILES) $(RC_VL_DIR)/librc.a -CFLAGS -O2
-	$(RC_VL_DIR)/Vtb $(call verilator_run_opts,$(RC_SEED),$(RC_VL_DIR)/coverage.dat) $(call rc_plusargs,$(RC_VL_TEST))
+	  $(RC_SV_FILES) $(abspath $(RC_ARCHIVE)) -CFLAGS -O2
+	$(RC_VL_DIR)/Vtb $(call verilator_run_opts,$(RC_SEED),$(RC_VL_DIR)/coverage.dat) \
+	  $(call rc_plusargs,$(RC_VL_TEST)) > $(RC_VL_DIR)/sim.log 2>&1; \
+	  status=$$?; cat $(RC_VL_DIR)/sim.log; test $$status = 0 && ! grep -q '%Error' $(RC_VL_DIR)/sim.log

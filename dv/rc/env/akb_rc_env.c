@@ -241,7 +241,7 @@ static int cfg_clip(const rc_cfg *c, int t, int q)
 typedef struct {
     uint32_t pic_bits, stuffing, target;
     int64_t cpb;
-    int underflow, lost;
+    int underflow, lost, pic_type, mean_qp;
 } rc_pic_report;
 
 typedef struct {
@@ -1139,6 +1139,8 @@ void rc_env_on_report(const uint32_t *rpt)
     if (r->cpb & (1ll << 39)) r->cpb -= 1ll << 40;
     r->underflow = (rpt[0] >> 13) & 1;
     r->lost = (rpt[0] >> 10) & 1;
+    r->pic_type = (rpt[0] >> 8) & 3;
+    r->mean_qp = (int)((rpt[7] >> 8) & 0x7FFF) - (int)(((rpt[7] >> 22) & 1) << 15);
     if (r->lost) st->dirty = 1;
     if (getenv("AKB_RC_TRACE"))
         printf("report stream %d type %u: bits %u target %u mb_bits %u stuffing %u cpb %lld mean_qp %d flags %x\n", id,
@@ -1184,6 +1186,31 @@ static void target(const char *name, int stream, double value, double limit, int
              pass ? "pass" : "fail");
 }
 
+/* mean size, target and QP of each picture type, to judge the plans */
+static void type_figures(rc_stream *st)
+{
+    static const char type_names[] = "IPB";
+    double bits[3] = {0}, target_sum[3] = {0}, qp[3] = {0};
+    int count[3] = {0}, length = 0;
+    char *line = targets[target_count];
+
+    for (int i = 0; i < st->log_count; i++) {
+        const rc_pic_report *r = &st->log[i];
+        if (r->pic_type > 2) continue;
+        bits[r->pic_type] += r->pic_bits;
+        target_sum[r->pic_type] += r->target;
+        qp[r->pic_type] += r->mean_qp / 256.0;
+        count[r->pic_type]++;
+    }
+    length = snprintf(line, sizeof targets[0], "RATE s%d %s rate %u", st->id, st->first_cfg.mode == MODE_CBR ? "cbr" : "vbr",
+                      st->first_cfg.rate_bits);
+    for (int t = 0; t < 3 && length < (int)sizeof targets[0]; t++)
+        if (count[t] != 0)
+            length += snprintf(line + length, sizeof targets[0] - length, ", %c %d %.0f/%.0f qp %.1f",
+                               type_names[t], count[t], bits[t] / count[t], target_sum[t] / count[t], qp[t] / count[t]);
+    target_count++;
+}
+
 static void stream_figures(rc_stream *st, int min_pictures)
 {
     const rc_cfg *c = &st->first_cfg;
@@ -1194,6 +1221,7 @@ static void stream_figures(rc_stream *st, int min_pictures)
     int under = 0, over = 0, mismatch = 0, peak_under = 0;
 
     if (st->dirty || n < min_pictures || c->mode == MODE_CQP) return;
+    if (target_count < MAX_TARGETS) type_figures(st);
     for (int i = 0; i < n; i++) {
         const rc_pic_report *r = &st->log[i];
         int64_t s = r->pic_bits;

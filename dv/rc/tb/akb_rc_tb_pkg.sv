@@ -186,6 +186,7 @@ package akb_rc_tb_pkg;
       int start_epoch = epoch;
       timed_out = 0;
       waited = 0;
+      slverr = 0;
       vif.psel <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite <= write;
@@ -243,6 +244,7 @@ package akb_rc_tb_pkg;
     logic [31:0] staging[12];
     bit [383:0]  stream_cfg[256];
     int          model_failures;
+    bit          cmd_active;
 
     // counts since the last reset
     longint      requests, answers, act_beats, mbqp_beats, records, reports;
@@ -280,6 +282,7 @@ package akb_rc_tb_pkg;
 
     function void on_reset();
       model_failures = 0;
+      cmd_active = 0;
       foreach (staging[i]) staging[i] = '0;
       requests = 0;
       answers = 0;
@@ -324,8 +327,7 @@ package akb_rc_tb_pkg;
             rc_model_commit(stream, cfg);
           end
           OpInit: expect_refused = rc_model_init(stream) == 0;
-          OpAbandon: rc_model_abandon(stream);
-          OpFlushAll: rc_model_flush_all();
+          OpAbandon, OpFlushAll: ;  // marked at the access start
           default: begin
             expect_refused = rc_model_read(stream) == 0;
             if (!expect_refused) foreach (staging[i]) staging[i] = stream_cfg[stream][32*i+:32];
@@ -336,12 +338,28 @@ package akb_rc_tb_pkg;
                                vif.cycle, refused, expect_refused));
     endfunction
 
+    // The block retires abandoned heads and sends their reports while the
+    // ABANDON or FLUSH_ALL access is still waiting, so the model takes the
+    // marks at the first access-phase edge. The testbench issues these
+    // commands only with every request answered and the statistics input
+    // idle, which makes the exact marking cycle invisible.
+    function void command_start(int op, int stream);
+      if (stream >= num_streams) return;
+      if (op == OpAbandon) rc_model_abandon(stream);
+      if (op == OpFlushAll) rc_model_flush_all();
+    endfunction
+
     function void apb_edge();
       int index;
       logic [31:0] value;
+      if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pwrite === 1'b1 && vif.paddr == RegCmd && !cmd_active) begin
+        cmd_active = 1;
+        command_start(vif.pwdata[2:0], vif.pwdata[15:8]);
+      end
       if (!(vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1)) return;
       if (vif.paddr == RegCmd) begin
         command(vif.pwdata[2:0], vif.pwdata[15:8], vif.pslverr);
+        cmd_active = 0;
         return;
       end
       if (vif.pslverr) return;
@@ -633,8 +651,14 @@ package akb_rc_tb_pkg;
           if (epoch != start_epoch) return;
         end
 
-      // The statistics input is idle while the slices of the stream retire
+      // A request that has no slice QP yet may be dispatched before or after
+      // the marks, so we wait for every response first. The statistics input
+      // is then held idle while the slices of the stream retire.
       if (op == OpAbandon || op == OpFlushAll) begin
+        while (mon.requests != mon.answers) begin
+          @(posedge vif.clk);
+          if (epoch != start_epoch) return;
+        end
         stat_pause = 1;
         while (stat_have) begin
           @(posedge vif.clk);
@@ -652,11 +676,15 @@ package akb_rc_tb_pkg;
       if (op == OpRead && !apb.slverr) begin
         for (int i = 0; i < 12; i++) begin
           apb.read(RegCfg0 + 12'(4 * i), value);
+          if (epoch != start_epoch) return;
           if (value !== cfg[32*i+:32])
             rc_log::fail($sformatf("READ of stream %0d: CFG%0d reads %08x, committed %08x", stream, i, value,
                                    cfg[32*i+:32]));
         end
-        apb.expect_read(RegCfgGen, data[63:32], 32'hFFFF, $sformatf("READ of stream %0d", stream));
+        apb.read(RegCfgGen, value);
+        if (epoch == start_epoch && value[15:0] !== data[47:32])
+          rc_log::fail($sformatf("READ of stream %0d: CFG_GEN reads %04x, expected %04x", stream, value[15:0],
+                                 data[47:32]));
       end
     endtask
 
@@ -842,21 +870,22 @@ package akb_rc_tb_pkg;
     task test_reset_mid();
       check_identity();
       setup_block();
+      // A reset ends the running actions without clearing actions_running,
+      // so the next pass starts a new run rather than waiting for the old one.
       for (int r = 0; r <= opt.resets; r++) begin
+        int cycles = $urandom_range(500, 6000);
         actions_running = 1;
         fork
           run_actions();
         join_none
-        if (r < opt.resets) begin
-          int cycles = $urandom_range(500, 6000);
-          while (cycles-- > 0 && actions_running) @(posedge vif.clk);
-          if (!actions_running) break;
-          assert_reset($urandom_range(2, 12));
-          release_and_enable();
-        end
-        @(posedge vif.clk);
-        while (actions_running) @(posedge vif.clk);
+        if (r == opt.resets) break;
+        while (cycles-- > 0 && actions_running) @(posedge vif.clk);
+        if (!actions_running) break;
+        assert_reset($urandom_range(2, 12));
+        release_and_enable();
       end
+      @(posedge vif.clk);
+      while (actions_running) @(posedge vif.clk);
     endtask
 
     task test_first_cycle();
