@@ -278,7 +278,9 @@ top-level tests of ``make test`` (``rc/NAME``, see ``dv/rc/README.rst``).
        bits and the type's smoothed non-macroblock bits.
      - ``rc/vbr_extra_bits``
 
-Three faults of Akebia-RC were found after its RTL ran at the top level.
+Four faults of Akebia-RC were found after its RTL ran at the top level. RL4
+changed the specified algorithm, and was worked through in the same way
+before the change went in.
 
 .. list-table::
    :header-rows: 1
@@ -311,3 +313,14 @@ Three faults of Akebia-RC were found after its RTL ran at the top level.
      - Abandoned and synthetic entries fit no record, as the specification
        now states.
      - ``rc/abandon_flush``
+   * - RL4
+     - CBR stream with a basic unit of one row and records that come back a
+       row late: the projection took the macroblocks issued but not yet
+       returned as free, so every decision stepped the QP down and pictures
+       came in at about 1.8 times their target.
+     - high
+     - A snapshot also returns the number of macroblock records of its
+       picture, and the projection pays for every macroblock whose record
+       has not come back.
+     - ``rc/cbr_rate``, ``rc/vbr_rate``, and every basic-unit decision of
+       every test, replayed by the model

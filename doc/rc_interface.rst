@@ -388,9 +388,11 @@ still decided, and the next one chains from its QP.
 
 Snapshots. A snapshot of picture P of stream s returns ``position``, the
 number of statistics records accepted on ``stat_axis`` whose effects are
-complete, and ``bits``, the sum of the coded bits of every macroblock record
+complete, ``bits``, the sum of the coded bits of every macroblock record
 among those that matched a slice of P, less the macroblock bits of P's slices
-that were retired as aborted or lost, saturated to 32 bits. Both come from one cycle.
+that were retired as aborted or lost, saturated to 32 bits, and ``mbs``, the
+number of those macroblock records, counted the same way. All three come from
+one cycle.
 
 Feedback
 --------
@@ -544,13 +546,13 @@ Basic-unit decision
 ~~~~~~~~~~~~~~~~~~~
 
 At a basic-unit start other than the picture's first macroblock, with ``qc``
-the previous basic unit's QP, ``qb`` the base QP, ``m`` the macroblock's
-index in the picture and ``bits`` the snapshot::
+the previous basic unit's QP, ``qb`` the base QP and ``bits`` and ``mbs`` the
+snapshot::
 
     if mode is CQP or reserved:
         q = qc
     else:
-        rem  = max(pic_mbs - m, 1)
+        rem  = max(pic_mbs - mbs, 1)
         d    = ((qc - qb) * 683) >> 4
         ls   = LOG2(Tmb) + LOG2(rem) - LOG2(pic_mbs) - ((alpha * d) >> 8)
         proj = bits + EXP2(ls)
@@ -561,6 +563,10 @@ index in the picture and ``bits`` the snapshot::
         else:                               q = qc
         q = clip(q)
 
+The projection counts every macroblock whose record has not come back, issued
+or not, at its share of the target scaled to the current QP. Counting only the
+macroblocks not yet issued would take the ones still in the encoder as free,
+and with the usual feedback delay every decision would then step the QP down.
 ``proj`` is kept to 40 bits. ``Umb`` is signed, so a plan whose upper bound
 was already below zero pushes every decision up by two steps. A decision
 takes at most 16 cycles.
@@ -916,7 +922,8 @@ Targets
      - at most 16 cycles
    * - Slice QP after its request beat, engine idle
      - at most 128 cycles
-   * - Back-to-back slices of 64 macroblocks or more
+   * - Back-to-back slices of 64 macroblocks or more, when the later one does
+       not wait for the two-picture rule
      - no gap between their QP beats
    * - Statistics records, pictures of 64 macroblocks or more
      - one per cycle, no stall

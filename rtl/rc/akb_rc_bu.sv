@@ -45,8 +45,8 @@ module akb_rc_bu
   localparam int unsigned SlopeW = 28;
   localparam int unsigned WideLogW = LogW + 2;
   localparam int unsigned StepQpW = QpW + 3;
-  localparam int unsigned LastStep = 7;
-  localparam int unsigned SnapStep = 4;
+  localparam int unsigned LastStep = 9;
+  localparam int unsigned SnapStep = 2;
   localparam logic signed [DeltaW-1:0] DeltaScale = DeltaW'(683);
 
   // what later slices of an open picture need
@@ -349,11 +349,13 @@ module akb_rc_bu
     if (snap_answer) begin
       snap_bits_q <= snap_i.bits;
       snap_pos_q  <= snap_i.position;
+      rem_q       <= (rem_signed < 1) ? MbW'(1) : MbW'(rem_signed);
     end
   end
 
   // decision steps
-  assign rem_signed = $signed({1'b0, prog_q.pic_mbs}) - $signed({1'b0, prog_q.mbs_done});
+  // Every macroblock whose record has not come back is still to be paid for.
+  assign rem_signed = $signed({1'b0, prog_q.pic_mbs}) - $signed({1'b0, snap_i.mbs});
   assign rate_mode  = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
 
   akb_rc_log2 #(
@@ -405,28 +407,25 @@ module akb_rc_bu
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_START) begin
-      rem_q  <= (rem_signed < 1) ? MbW'(1) : MbW'(rem_signed);
       diff_q <= DiffW'(prog_q.qp_cur) - DiffW'(prog_q.qp_base);
     end
     if (state_q == ST_DECIDE) begin
       unique case (step_q)
-        4'd0: begin
-          delta_q   <= (DeltaW'(diff_q) * DeltaScale) >>> 4;
-          log_rem_q <= log_rem;
-        end
-        4'd1: begin
-          slope_q <= WideLogW'((SlopeW'(delta_q) * $signed({1'b0, prog_q.alpha})) >>> 8);
+        4'd0: delta_q <= (DeltaW'(diff_q) * DeltaScale) >>> 4;
+        4'd1: slope_q <= WideLogW'((SlopeW'(delta_q) * $signed({1'b0, prog_q.alpha})) >>> 8);
+        4'd2: log_rem_q <= log_rem;
+        4'd3: begin
           base_q <= WideLogW'(prog_q.log_target_mb) + WideLogW'(log_rem_q) -
               WideLogW'(prog_q.log_pic_mbs);
         end
-        4'd2: ls_q <= LogW'(base_q - slope_q);
-        4'd3: exp_q <= exp_value;
-        4'd4: proj_q <= ProjW'(snap_bits_q) + ProjW'(exp_q);
-        4'd5: begin
+        4'd4: ls_q <= LogW'(base_q - slope_q);
+        4'd5: exp_q <= exp_value;
+        4'd6: proj_q <= ProjW'(snap_bits_q) + ProjW'(exp_q);
+        4'd7: begin
           lp_q   <= log_proj;
           over_q <= $signed({1'b0, proj_q}) > (ProjW + 1)'(prog_q.upper_mb);
         end
-        4'd6: q_raw_q <= q_next;
+        4'd8: q_raw_q <= q_next;
         default: ;
       endcase
     end

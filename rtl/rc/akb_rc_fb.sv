@@ -72,7 +72,14 @@ module akb_rc_fb
     logic             aborted;
     logic [BitsW-1:0] bytes;
     logic [BitsW-1:0] bits;
+    mb_count_t        mbs;
   } pic_sums_t;
+
+  function automatic mb_count_t count_sat(mb_count_t a, mb_count_t b);
+    logic [MbW:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[MbW] ? '1 : sum[MbW-1:0];
+  endfunction
 
   function automatic logic [BitsW-1:0] add_sat(logic [BitsW-1:0] a, logic [BitsW-1:0] b);
     logic [BitsW:0] sum;
@@ -115,6 +122,7 @@ module akb_rc_fb
   logic head_valid;
   logic head_auto;
   logic [BitsW-1:0] head_bits_q;
+  mb_count_t head_mbs_q;
   logic [AllStreams-1:0] stream_valid_all;
 
   // retirement
@@ -154,11 +162,13 @@ module akb_rc_fb
   logic snap_take;
   logic snap_read_q;
   rc_snap_req_t snap_req_q;
-  logic [BitsW-1:0] snap_stored;
-  logic [BitsW-1:0] snap_live;
+  logic snap_stored_hit;
+  logic snap_live_hit;
   logic snap_add_q;
   logic [BitsW-1:0] snap_stored_q;
   logic [BitsW-1:0] snap_live_q;
+  mb_count_t snap_stored_mbs_q;
+  mb_count_t snap_live_mbs_q;
   logic [PosW-1:0] snap_position_q;
   logic snap_rvalid_q;
   rc_snap_t snap_q;
@@ -303,6 +313,7 @@ module akb_rc_fb
         sums_new.aborted = 1'b1;
       end else begin
         sums_new.bits = add_sat(base.bits, head_bits_q);
+        sums_new.mbs = count_sat(base.mbs, head_mbs_q);
         sums_new.invalid = base.invalid || mb_count_bad;
       end
     end
@@ -339,14 +350,17 @@ module akb_rc_fb
     end
   end
 
-  // macroblock bits of the head slice
+  // macroblock bits and records of the head slice
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_bits_q <= '0;
+      head_mbs_q  <= '0;
     end else if (retire) begin
       head_bits_q <= '0;
+      head_mbs_q  <= '0;
     end else if (take_mb && !head.error) begin
       head_bits_q <= add_sat(head_bits_q, BitsW'(d_mb.bits));
+      head_mbs_q  <= count_sat(head_mbs_q, MbW'(1));
     end
   end
 
@@ -412,10 +426,10 @@ module akb_rc_fb
   end
 
   // snapshots: read in the cycle taken, answered from the next cycle's state
-  assign snap_stored = (stream_valid_all[snap_req_q.stream] &&
-                        (table_rdata.pic_seq == snap_req_q.pic_seq)) ? table_rdata.bits : '0;
-  assign snap_live = (head_valid && !head.error && (head.stream == snap_req_q.stream) &&
-                      (head.pic_seq == snap_req_q.pic_seq)) ? head_bits_q : '0;
+  assign snap_stored_hit = stream_valid_all[snap_req_q.stream] &&
+      (table_rdata.pic_seq == snap_req_q.pic_seq);
+  assign snap_live_hit = head_valid && !head.error && (head.stream == snap_req_q.stream) &&
+      (head.pic_seq == snap_req_q.pic_seq);
 
   // The two parts and the position are caught in the read cycle and added in
   // the next one, so the stream compare and the saturating add do not share a
@@ -437,12 +451,15 @@ module akb_rc_fb
       snap_req_q <= snap_req_i;
     end
     if (snap_read_q) begin
-      snap_stored_q   <= snap_stored;
-      snap_live_q     <= snap_live;
-      snap_position_q <= position_q;
+      snap_stored_q     <= snap_stored_hit ? table_rdata.bits : '0;
+      snap_stored_mbs_q <= snap_stored_hit ? table_rdata.mbs : '0;
+      snap_live_q       <= snap_live_hit ? head_bits_q : '0;
+      snap_live_mbs_q   <= snap_live_hit ? head_mbs_q : '0;
+      snap_position_q   <= position_q;
     end
     if (snap_add_q) begin
       snap_q.bits     <= add_sat(snap_stored_q, snap_live_q);
+      snap_q.mbs      <= count_sat(snap_stored_mbs_q, snap_live_mbs_q);
       snap_q.position <= snap_position_q;
     end
   end

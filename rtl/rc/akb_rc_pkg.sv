@@ -400,6 +400,7 @@ package akb_rc_pkg;
 
   typedef struct packed {
     logic [BitsW-1:0] bits;
+    mb_count_t        mbs;
     logic [PosW-1:0]  position;
   } rc_snap_t;
 
@@ -423,14 +424,14 @@ package akb_rc_pkg;
 
   // rate model of one picture type
   typedef struct packed {
-    log_t               complexity;           // L
-    logic               complexity_valid;     // Lv
-    logic [ActLogW-1:0] activity;             // A
-    logic               activity_valid;       // Av
+    log_t               complexity;        // L
+    logic               complexity_valid;  // Lv
+    logic [ActLogW-1:0] activity;          // A
+    logic               activity_valid;    // Av
     qp_t                last_qp;
     logic               last_valid;
-    logic [NmW-1:0]     nonmb;                // NM
-    logic               nonmb_valid;          // NMv
+    logic [NmW-1:0]     nonmb;             // NM
+    logic               nonmb_valid;       // NMv
   } rc_type_model_t;
 
   // a picture in flight between its plan and its completion
