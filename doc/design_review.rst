@@ -278,9 +278,9 @@ top-level tests of ``make test`` (``rc/NAME``, see ``dv/rc/README.rst``).
        bits and the type's smoothed non-macroblock bits.
      - ``rc/vbr_extra_bits``
 
-Four faults of Akebia-RC were found after its RTL ran at the top level. RL4
-changed the specified algorithm, and was worked through in the same way
-before the change went in.
+Five faults of Akebia-RC were found after its RTL ran at the top level. RL4
+and RL5 changed the specified algorithm, and were worked through in the same
+way before the change went in.
 
 .. list-table::
    :header-rows: 1
@@ -324,3 +324,12 @@ before the change went in.
        has not come back.
      - ``rc/cbr_rate``, ``rc/vbr_rate``, and every basic-unit decision of
        every test, replayed by the model
+   * - RL5
+     - CBR stream with an I picture every 15 to 30 pictures, content that
+       drifts and cuts: the I model was last updated a GOP earlier, so I
+       pictures came in at up to 1.7 times their target and one-second
+       windows missed the rate by up to 36%.
+     - high
+     - I and B complexities follow the P model at the offset they had to it
+       at their own last update.
+     - ``rc/cbr_rate``, ``rc/vbr_rate``, ``make rc-rate``

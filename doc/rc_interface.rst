@@ -475,13 +475,21 @@ Stream state
 The context engine keeps per stream, for each picture type t: the complexity
 ``L[t]`` and its flag ``Lv[t]`` (seeded), the activity ``A[t]`` and ``Av[t]``,
 the last base QP ``lastqp[t]`` and ``lastv[t]``, the smoothed non-macroblock
-bits ``NM[t]`` and ``NMv[t]``; and for the stream: CPB fullness ``cpb``, the
-VBR debt ``debt`` (both signed, saturated to 40 bits), the completion count
-``ncomp`` (16 bits, wrapping), and up to two slots of pictures in flight, each
-with the picture's target T, type, ``extra_bits``, ``pic_act_valid`` and
-``pic_act``. Stored values saturate: ``L`` to 20 bits signed, ``NM`` to 32
-bits unsigned, ``cpb`` and ``debt`` to 40 bits signed. Sums on the feedback
-side (bits, bytes) saturate to 32 bits.
+bits ``NM[t]`` and ``NMv[t]``; for I and B, the offset ``D[t]`` of their
+complexity to the P complexity and its flag ``Dv[t]``; and for the stream:
+CPB fullness ``cpb``, the VBR debt ``debt`` (both signed, saturated to 40
+bits), the completion count ``ncomp`` (16 bits, wrapping), and up to two
+slots of pictures in flight, each with the picture's target T, type,
+``extra_bits``, ``pic_act_valid`` and ``pic_act``. Stored values saturate:
+``L`` to 20 bits signed, ``D`` to 16 bits signed, ``NM`` to 32 bits unsigned,
+``cpb`` and ``debt`` to 40 bits signed. Sums on the feedback side (bits,
+bytes) saturate to 32 bits.
+
+I and B pictures come far less often than P pictures, so their own models
+go stale while the content drifts or cuts. Once a P model exists they follow
+its moves at the offset they last had to it::
+
+    BASE(t) = (t is I or B) and Dv[t] and Lv[P] ? sat20(L[P] + D[t]) : L[t]
 
 A stream's state is *fresh* after its first COMMIT and after each INIT. The
 first plan or completion job that sees it fresh starts from all flags clear,
@@ -508,7 +516,7 @@ REQ_DISABLED. Otherwise, for type t::
         if dev < 0: rel = -rel
         lt   = LOG2(R) + ratio[t] + ((gain * rel) >> 8)
         T    = EXP2(lt)
-        Lc   = L[t]
+        Lc   = BASE(t)
         if pic_act_valid and Av[t]: Lc = Lc + ((act_weight * (pic_act - A[t])) >> 8)
         nm   = NMv[t] ? NM[t] : 0
         Tmb  = max(T - extra_bits - nm, tmin, 1)
@@ -621,10 +629,11 @@ its issue sums::
         meanq = (256 * (qp_sum + 12 * mbs)) / mbs - 3072
         ql    = ((meanq - 1024) * 683) >> 12
         Lobs  = LOG2(mb_bits) + ((alpha * ql) >> 8)
-        Lb    = L[t]
+        Lb    = BASE(t)
         if slot pic_act_valid and Av[t]: Lb = Lb + ((act_weight * (pic_act - A[t])) >> 8)
         L[t]  = Lv[t] ? Lb + ((smooth * (Lobs - Lb)) >> 8) : Lobs; Lv[t] = 1
         if slot pic_act_valid: A[t] = pic_act; Av[t] = 1
+        if t is I or B and Lv[P]: D[t] = sat16(L[t] - L[P]); Dv[t] = 1
 
 ``mean_qp`` in the report is ``meanq`` when ``mbs > 0`` and 0 otherwise. An
 underflow sets ERR CPB_UNDERFLOW and counts in CNT_UNDERFLOWS; a completion
