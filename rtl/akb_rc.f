@@ -9,6 +9,9 @@ rc/akb_rc_inflight.sv
 rc/akb_rc_regs.sv
 rc/akb_rc_req.sv
 rc/akb_rc_ctx_math.sv
+rc/akb_rc_ctx_pkg.sv
+rc/akb_rc_ctx_plan.sv
+rc/akb_rc_ctx_comp.sv
 rc/akb_rc_ctx_engine.sv
 rc/akb_rc_ctx.sv
 rc/akb_rc_bu.sv

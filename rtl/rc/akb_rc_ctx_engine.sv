@@ -1,13 +1,15 @@
 // Plan and completion engine of the rate model
 //
 // We run one job at a time as a fixed sequence of registered steps: a job
-// reads its configuration and model words, works on private copies with the
-// shared LOG2, EXP2, multiplier and divider, writes the model word back, and
-// only then hands out its plan or report. Completion jobs win over plans, and
-// a plan is only taken while the feedback side is settled, so its position
-// matches the completions in the model it reads.
+// reads its configuration and model words, steps the plan or completion
+// datapath over private copies with the shared LOG2, EXP2, multiplier and
+// divider, writes the model word back, and only then hands out its plan or
+// report. Completion jobs win over plans, and a plan is only taken while the
+// feedback side is settled, so its position matches the completions in the
+// model it reads.
 module akb_rc_ctx_engine
   import akb_rc_pkg::*;
+  import akb_rc_ctx_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = 256
 ) (
@@ -55,23 +57,6 @@ module akb_rc_ctx_engine
 
   `include "akb_assert.svh"
 
-  localparam int unsigned WideW = 44;
-  localparam int unsigned LongLogW = 24;
-  localparam int unsigned QcalcW = 10;
-  localparam int unsigned MulAW = 10;
-  localparam int unsigned MulBW = 24;
-  localparam int unsigned MulPW = 35;
-  localparam int unsigned DivNumW = 36;
-  localparam int unsigned DivDenW = 18;
-  localparam int unsigned DivQuoW = 16;
-  localparam int unsigned MeanW = 17;
-  localparam int unsigned StepW = 5;
-
-  typedef logic signed [WideW-1:0] wide_t;
-  typedef logic signed [LongLogW-1:0] long_log_t;
-  typedef logic signed [QcalcW-1:0] qcalc_t;
-  typedef logic [StepW-1:0] step_t;
-
   typedef enum logic [2:0] {
     PH_IDLE  = 3'd0,
     PH_READ  = 3'd1,
@@ -81,106 +66,7 @@ module akb_rc_ctx_engine
     PH_WRITE = 3'd5
   } phase_e;
 
-  // plan steps
-  localparam step_t PlanSums = 5'd0;
-  localparam step_t PlanFill = 5'd1;
-  localparam step_t PlanDev = 5'd2;
-  localparam step_t PlanBounds = 5'd3;
-  localparam step_t PlanLogDev = 5'd4;
-  localparam step_t PlanScale = 5'd5;
-  localparam step_t PlanRel = 5'd6;
-  localparam step_t PlanDivUpper = 5'd7;
-  localparam step_t PlanTargetLog = 5'd9;
-  localparam step_t PlanTarget = 5'd10;
-  localparam step_t PlanShare = 5'd11;
-  localparam step_t PlanDivLower = 5'd13;
-  localparam step_t PlanLogShare = 5'd14;
-  localparam step_t PlanDiffShare = 5'd15;
-  localparam step_t PlanDivShare = 5'd19;
-  localparam step_t PlanLimit = 5'd25;
-  localparam step_t PlanBound = 5'd26;
-  localparam step_t PlanClip = 5'd27;
-
-  // completion steps
-  localparam step_t CompSums = 5'd0;
-  localparam step_t CompStart = 5'd1;
-  localparam step_t CompFill = 5'd2;
-  localparam step_t CompOver = 5'd3;
-  localparam step_t CompCpb = 5'd4;
-  localparam step_t CompMean = 5'd11;
-  localparam step_t CompSlope = 5'd14;
-  localparam step_t CompObserve = 5'd17;
-  localparam step_t CompSmooth = 5'd18;
-  localparam step_t CompModel = 5'd21;
-
-  // fixed-point constants of the model
-  localparam wide_t CpbMax = WideW'({1'b0, {(CpbW - 1) {1'b1}}});
-  localparam wide_t CpbMin = -CpbMax - WideW'(1);
-  localparam wide_t MagMax = WideW'({CpbW{1'b1}});
-  localparam wide_t BitsMax = WideW'({BitsW{1'b1}});
-  localparam long_log_t LogMax = LongLogW'({1'b0, {(LogW - 1) {1'b1}}});
-  localparam long_log_t LogMin = -LogMax - LongLogW'(1);
-  localparam qcalc_t QpCeiling = QcalcW'(51);
-  localparam qcalc_t QforBias = QcalcW'(124);
-  localparam log_t ExpBias = LogW'(2048);
-  localparam logic [31:0] RelMax = 32'd256;
-  localparam logic [MulAW-1:0] QpToLog = MulAW'(683);
-  localparam logic signed [MeanW-1:0] MeanBias = MeanW'(3072);
-  localparam logic signed [MeanW-1:0] SlopeBias = MeanW'(4096);
   localparam logic [9:0] AlphaFloor = 10'd64;
-
-  // QP settings of one picture type
-  typedef struct packed {
-    qp_t min;
-    qp_t max;
-    qp_t constant;
-    qp_t init;
-  } qp_set_t;
-
-  function automatic logic signed [CpbW-1:0] sat_cpb(wide_t value);
-    if (value > CpbMax) begin
-      return CpbMax[CpbW-1:0];
-    end else if (value < CpbMin) begin
-      return CpbMin[CpbW-1:0];
-    end
-    return value[CpbW-1:0];
-  endfunction
-
-  function automatic logic [CpbW-1:0] sat_mag(wide_t value);
-    if (value < 0) begin
-      return '0;
-    end else if (value > MagMax) begin
-      return '1;
-    end
-    return value[CpbW-1:0];
-  endfunction
-
-  function automatic logic [BitsW-1:0] sat_bits(wide_t value);
-    if (value < 0) begin
-      return '0;
-    end else if (value > BitsMax) begin
-      return '1;
-    end
-    return value[BitsW-1:0];
-  endfunction
-
-  function automatic log_t sat_log(long_log_t value);
-    if (value > LogMax) begin
-      return LogMax[LogW-1:0];
-    end else if (value < LogMin) begin
-      return LogMin[LogW-1:0];
-    end
-    return value[LogW-1:0];
-  endfunction
-
-  function automatic qp_t clip(qcalc_t value, qp_t lo, qp_t hi);
-    if (value < qcalc_t'(lo)) begin
-      return lo;
-    end else if (value > qcalc_t'(hi)) begin
-      return hi;
-    end
-    return value[QpW-1:0];
-  endfunction
 
   function automatic logic [1:0] type_index(pic_type_e pic_type);
     unique case (pic_type)
@@ -189,7 +75,6 @@ module akb_rc_ctx_engine
       default: return 2'd0;
     endcase
   endfunction
-
 
   // control
   phase_e phase_q;
@@ -207,6 +92,8 @@ module akb_rc_ctx_engine
   logic job_take;
   logic out_free;
   logic finish;
+  logic plan_last;
+  logic comp_last;
 
   // job
   rc_job_kind_e kind_q;
@@ -225,11 +112,10 @@ module akb_rc_ctx_engine
   logic [BitsW-1:0] mb_bits_q;
   mb_count_t mbs_q;
   logic signed [SumQpW-1:0] qp_sum_q;
+  logic signed [ActLogW:0] act_diff_q;
 
-  // words read for the job; the zero fields of the configuration stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
+  // words read for the job
   rc_cfg_t cfg_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [GenW-1:0] gen_q;
   logic toggle_q;
   rc_model_t model_q;
@@ -237,114 +123,43 @@ module akb_rc_ctx_engine
   rc_model_t loaded;
   rc_slot_t loaded_slot;
   rc_type_model_t current;
-  qp_set_t qps;
-  logic signed [11:0] ratio;
-  logic [31:0] arrival_bits;
-  logic [31:0] refill_bits;
   logic [9:0] alpha;
   logic rate_mode;
   logic cbr;
   logic vbr;
 
-  // plan datapath
-  qp_t qp_lo_q;
-  qp_t qp_hi_q;
-  qcalc_t change_lo_q;
-  qcalc_t change_hi_q;
-  wide_t in_flight_q;
-  wide_t cpb_arrivals_q;
-  wide_t debt_rate_q;
-  wide_t rate_less_size_q;
-  wide_t side_bits_q;
-  wide_t tmin_q;
-  logic [DivDenW-1:0] round_q;
-  logic signed [ActLogW:0] act_diff_q;
-  logic [13:0] log_mbs_q;
-  logic [13:0] log_size_q;
-  logic [13:0] log_rate_q;
-  wide_t fill_q;
-  wide_t vbr_dev_q;
-  wide_t above_q;
-  wide_t below_q;
-  wide_t fill_capped_q;
-  wide_t dev_q;
-  logic [CpbW-1:0] dev_mag_q;
-  logic dev_negative_q;
-  logic dev_zero_q;
-  wide_t upper_wide_q;
-  wide_t lower_wide_q;
-  logic signed [CpbW-1:0] upper_q;
-  logic upper_positive_q;
-  logic [CpbW-1:0] lower_q;
-  logic lower_positive_q;
-  long_log_t complexity_q;
-  logic [13:0] log_dev_q;
-  log_t exp_in_q;
-  logic [13:0] log_upper_q;
-  logic [13:0] log_lower_q;
-  long_log_t diff_upper_q;
-  long_log_t diff_lower_q;
-  long_log_t diff_share_q;
-  log_t log_target_q;
-  logic [BitsW-1:0] target_q;
-  wide_t share_wide_q;
-  logic [BitsW-1:0] share_q;
-  logic [13:0] log_share_q;
-  qcalc_t qfor_upper_q;
-  qcalc_t qfor_lower_q;
-  qcalc_t q_q;
-  qcalc_t qlo_q;
-  qp_t qp_q;
-  logic unmet_q;
-  logic [31:0] rel_exp;
-  logic [8:0] rel_mag;
-  logic signed [9:0] rel;
-  qcalc_t qfor;
-  qp_t range_lo;
-  qp_t range_hi;
-  qcalc_t q_bounded;
-  qp_t q_clipped;
+  // plan results
+  qp_t plan_qp;
+  logic plan_unmet;
+  logic [BitsW-1:0] plan_target;
+  logic [BitsW-1:0] plan_target_mb;
+  logic [13:0] plan_log_target_mb;
+  logic [13:0] plan_log_pic_mbs;
+  logic signed [CpbW-1:0] plan_upper_mb;
+  qp_t plan_qp_lo;
+  qp_t plan_qp_hi;
 
-  // completion datapath
-  wide_t size_q;
-  wide_t qp_level_q;
-  wide_t nonmb_q;
-  logic [13:0] log_mb_q;
-  wide_t debt_decay_q;
-  logic updated_q;
-  wide_t cpb_left_q;
-  wide_t size_less_rate_q;
-  wide_t debt_kept_q;
-  wide_t nonmb_diff_q;
-  wide_t cpb_full_q;
-  wide_t debt_wide_q;
-  wide_t nonmb_wide_q;
-  logic underflow_q;
-  wide_t over_q;
-  logic signed [CpbW-1:0] debt_new_q;
-  logic [NmW-1:0] nonmb_new_q;
-  logic signed [CpbW-1:0] cpb_new_q;
-  logic [BitsW-1:0] stuffing_q;
-  long_log_t base_q;
-  logic signed [MeanQpW-1:0] mean_q;
-  long_log_t observed_q;
-  log_t complexity_new_q;
+  // completion results
+  wide_t comp_size;
+  logic comp_updated;
+  logic comp_underflow;
+  logic signed [CpbW-1:0] comp_cpb;
+  logic signed [CpbW-1:0] comp_debt;
+  logic [NmW-1:0] comp_nonmb;
+  logic [BitsW-1:0] comp_stuffing;
+  logic signed [MeanQpW-1:0] comp_mean_qp;
+  log_t comp_complexity;
 
   // shared units
-  logic [CpbW-1:0] log_x;
+  math_ops_t plan_math;
+  log_t plan_exp_y;
+  math_ops_t comp_math;
+  math_ops_t math;
   logic [13:0] log_y;
-  log_t exp_y;
   logic [31:0] exp_value;
-  logic mul_valid;
-  logic [MulAW-1:0] mul_a;
-  logic signed [MulBW-1:0] mul_b;
   logic signed [MulPW-1:0] product;
-  logic div_start;
-  logic signed [DivNumW-1:0] div_num;
-  logic [DivDenW-1:0] div_den;
   logic [DivQuoW-1:0] quotient;
   logic div_busy;
-  long_log_t div_diff;
 
   rc_model_t model_next;
   rc_type_model_t type_next;
@@ -379,114 +194,88 @@ module akb_rc_ctx_engine
 
   // job fields
   assign current = model_q.types[type_index(type_q)];
-  assign arrival_bits = vbr ? cfg_q.peak_bits : cfg_q.rate_bits;
-  assign refill_bits = cbr ? cfg_q.rate_bits : cfg_q.peak_bits;
-
-  // settings of the picture type
-  always_comb begin
-    unique case (type_q)
-      PIC_P: begin
-        qps   = '{cfg_q.qp_min_p, cfg_q.qp_max_p, cfg_q.qp_const_p, cfg_q.qp_init_p};
-        ratio = cfg_q.ratio_p;
-      end
-      PIC_B: begin
-        qps   = '{cfg_q.qp_min_b, cfg_q.qp_max_b, cfg_q.qp_const_b, cfg_q.qp_init_b};
-        ratio = cfg_q.ratio_b;
-      end
-      default: begin
-        qps   = '{cfg_q.qp_min_i, cfg_q.qp_max_i, cfg_q.qp_const_i, cfg_q.qp_init_i};
-        ratio = cfg_q.ratio_i;
-      end
-    endcase
-  end
   assign alpha = (cfg_q.alpha < AlphaFloor) ? AlphaFloor : cfg_q.alpha;
   assign cbr = cfg_q.mode == MODE_CBR;
   assign vbr = cfg_q.mode == MODE_VBR;
   assign rate_mode = cbr || vbr;
 
-  // shared unit operands
-  always_comb begin
-    log_x = '0;
-    exp_y = '0;
-    mul_valid = 1'b0;
-    mul_a = '0;
-    mul_b = '0;
-    div_start = 1'b0;
-    div_diff = '0;
-    if (phase_q == PH_PLAN) begin
-      unique case (step_q)
-        PlanSums: log_x = CpbW'(pic_mbs_q);
-        PlanFill: begin
-          log_x = CpbW'(cfg_q.cpb_size);
-          mul_valid = 1'b1;
-          mul_a = MulAW'(cfg_q.act_weight);
-          mul_b = MulBW'(act_diff_q);
-        end
-        PlanDev: log_x = CpbW'(cfg_q.rate_bits);
-        PlanLogDev: log_x = dev_mag_q;
-        PlanScale: log_x = upper_q;
-        PlanRel: begin
-          log_x = lower_q;
-          exp_y = exp_in_q;
-          mul_valid = 1'b1;
-          mul_a = MulAW'(cfg_q.gain);
-          mul_b = MulBW'(rel);
-        end
-        PlanDivUpper: begin
-          div_start = 1'b1;
-          div_diff  = diff_upper_q;
-        end
-        PlanTarget: exp_y = log_target_q;
-        PlanDivLower: begin
-          div_start = 1'b1;
-          div_diff  = diff_lower_q;
-        end
-        PlanLogShare: log_x = CpbW'(share_q);
-        PlanDivShare: begin
-          div_start = 1'b1;
-          div_diff  = diff_share_q;
-        end
-        default: ;
-      endcase
-    end else if (phase_q == PH_COMP) begin
-      log_x = CpbW'(mb_bits_q);
-      unique case (step_q)
-        CompStart: begin
-          div_start = 1'b1;
-          mul_valid = 1'b1;
-          mul_a = MulAW'(cfg_q.act_weight);
-          mul_b = MulBW'(act_diff_q);
-        end
-        CompMean: begin
-          mul_valid = 1'b1;
-          mul_a = QpToLog;
-          mul_b = MulBW'($signed({1'b0, quotient}) - SlopeBias);
-        end
-        CompSlope: begin
-          mul_valid = 1'b1;
-          mul_a = alpha;
-          mul_b = MulBW'(product >>> 12);
-        end
-        CompSmooth: begin
-          mul_valid = 1'b1;
-          mul_a = MulAW'(cfg_q.smooth);
-          mul_b = MulBW'(observed_q - base_q);
-        end
-        default: ;
-      endcase
-    end
-  end
+  // datapaths
+  akb_rc_ctx_plan u_plan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (phase_q == PH_PLAN),
+      .step_i         (step_q),
+      .quick_i        (quick_q),
+      .last_o         (plan_last),
+      .cfg_i          (cfg_q),
+      .model_i        (model_q),
+      .type_model_i   (current),
+      .pic_type_i     (type_q),
+      .idr_i          (idr_q),
+      .pic_act_valid_i(pic_act_valid_q),
+      .pic_mbs_i      (pic_mbs_q),
+      .extra_bits_i   (extra_q),
+      .act_diff_i     (act_diff_q),
+      .alpha_i        (alpha),
+      .cbr_i          (cbr),
+      .vbr_i          (vbr),
+      .math_o         (plan_math),
+      .exp_y_o        (plan_exp_y),
+      .log_i          (log_y),
+      .exp_i          (exp_value),
+      .product_i      (product),
+      .quotient_i     (quotient[DivShortW-1:0]),
+      .div_busy_i     (div_busy),
+      .qp_o           (plan_qp),
+      .unmet_o        (plan_unmet),
+      .target_o       (plan_target),
+      .target_mb_o    (plan_target_mb),
+      .log_target_mb_o(plan_log_target_mb),
+      .log_pic_mbs_o  (plan_log_pic_mbs),
+      .upper_mb_o     (plan_upper_mb),
+      .qp_lo_o        (plan_qp_lo),
+      .qp_hi_o        (plan_qp_hi)
+  );
 
-  // DIVR numerator 12 * (Lc - LOG2(X)) + 257 * alpha, and the mean QP sum
-  always_comb begin
-    if (phase_q == PH_COMP) begin
-      div_num = DivNumW'(qp_level_q <<< 8);
-      div_den = DivDenW'(mbs_q);
-    end else begin
-      div_num = DivNumW'((wide_t'(div_diff) <<< 3) + (wide_t'(div_diff) <<< 2) + wide_t'(round_q));
-      div_den = DivDenW'({alpha, 1'b0});
-    end
-  end
+  akb_rc_ctx_comp u_comp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .active_i    (phase_q == PH_COMP),
+      .step_i      (step_q),
+      .last_o      (comp_last),
+      .cfg_i       (cfg_q),
+      .model_i     (model_q),
+      .type_model_i(current),
+      .slot_i      (slot_q),
+      .lost_i      (lost_q),
+      .invalid_i   (invalid_q),
+      .aborted_i   (aborted_q),
+      .bytes_i     (bytes_q),
+      .mb_bits_i   (mb_bits_q),
+      .mbs_i       (mbs_q),
+      .qp_sum_i    (qp_sum_q),
+      .act_diff_i  (act_diff_q),
+      .alpha_i     (alpha),
+      .cbr_i       (cbr),
+      .rate_mode_i (rate_mode),
+      .math_o      (comp_math),
+      .log_i       (log_y),
+      .product_i   (product),
+      .quotient_i  (quotient),
+      .div_busy_i  (div_busy),
+      .size_o      (comp_size),
+      .updated_o   (comp_updated),
+      .underflow_o (comp_underflow),
+      .cpb_o       (comp_cpb),
+      .debt_o      (comp_debt),
+      .nonmb_o     (comp_nonmb),
+      .stuffing_o  (comp_stuffing),
+      .mean_qp_o   (comp_mean_qp),
+      .complexity_o(comp_complexity)
+  );
+
+  // shared units, held by the running job
+  assign math = (phase_q == PH_COMP) ? comp_math : plan_math;
 
   akb_rc_ctx_math #(
       .MUL_A_W  (MulAW),
@@ -498,59 +287,21 @@ module akb_rc_ctx_engine
   ) u_math (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .log_x_i    (log_x),
+      .log_x_i    (math.log_x),
       .log_o      (log_y),
-      .exp_y_i    (exp_y),
+      .exp_y_i    (plan_exp_y),
       .exp_o      (exp_value),
-      .mul_valid_i(mul_valid),
-      .mul_a_i    (mul_a),
-      .mul_b_i    (mul_b),
+      .mul_valid_i(math.mul_valid),
+      .mul_a_i    (math.mul_a),
+      .mul_b_i    (math.mul_b),
       .mul_p_o    (product),
-      .div_start_i(div_start),
+      .div_start_i(math.div_start),
       .div_long_i (phase_q == PH_COMP),
-      .div_num_i  (div_num),
-      .div_den_i  (div_den),
+      .div_num_i  (math.div_num),
+      .div_den_i  (math.div_den),
       .div_quot_o (quotient),
       .div_busy_o (div_busy)
   );
-
-  // rel from EXP2, and QPFOR from the quotient
-  assign rel_exp = exp_value;
-  assign rel_mag = (rel_exp > RelMax) ? 9'(RelMax) : rel_exp[8:0];
-  always_comb begin
-    if (dev_zero_q) begin
-      rel = '0;
-    end else if (dev_negative_q) begin
-      rel = -$signed({1'b0, rel_mag});
-    end else begin
-      rel = $signed({1'b0, rel_mag});
-    end
-  end
-  assign qfor = $signed({2'b00, quotient[7:0]}) - QforBias;
-
-  // clip range of the picture type
-  always_comb begin
-    range_lo = qps.min;
-    if (qps.min < -qp_bd_offset(cfg_q.bit_depth)) begin
-      range_lo = -qp_bd_offset(cfg_q.bit_depth);
-    end
-    range_hi = (qps.max > QpW'(51)) ? QpW'(51) : qps.max;
-    if (range_hi < range_lo) begin
-      range_hi = range_lo;
-    end
-  end
-
-  // QP bounds after the change limit
-  always_comb begin
-    q_bounded = q_q;
-    if (cbr && lower_positive_q && (qfor_lower_q < q_bounded)) begin
-      q_bounded = qfor_lower_q;
-    end
-    if (q_bounded < (upper_positive_q ? qfor_upper_q : QpCeiling)) begin
-      q_bounded = upper_positive_q ? qfor_upper_q : QpCeiling;
-    end
-  end
-  assign q_clipped = clip(q_q, qp_lo_q, qp_hi_q);
 
   // control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -594,13 +345,13 @@ module akb_rc_ctx_engine
         end
         PH_PLAN: begin
           step_q <= step_q + 1'b1;
-          if ((step_q == PlanFill && quick_q) || step_q == PlanClip) begin
+          if (plan_last) begin
             phase_q <= PH_WRITE;
           end
         end
         PH_COMP: begin
           step_q <= step_q + 1'b1;
-          if (step_q == CompModel) begin
+          if (comp_last) begin
             phase_q <= PH_WRITE;
           end
         end
@@ -609,13 +360,13 @@ module akb_rc_ctx_engine
             phase_q <= PH_IDLE;
             if (comp_job_q) begin
               rpt_valid_q <= 1'b1;
-              ev_underflow_q <= underflow_q;
-              ev_overflow_q <= stuffing_q != '0;
-              ev_stuffing_q <= stuffing_q;
-              err_q <= '{valid: underflow_q, code: ERR_CPB_UNDERFLOW, stream: stream_q};
+              ev_underflow_q <= comp_underflow;
+              ev_overflow_q <= comp_stuffing != '0;
+              ev_stuffing_q <= comp_stuffing;
+              err_q <= '{valid: comp_underflow, code: ERR_CPB_UNDERFLOW, stream: stream_q};
             end else begin
               plan_valid_q <= 1'b1;
-              err_q <= '{valid: unmet_q, code: ERR_BOUND_UNMET, stream: stream_q};
+              err_q <= '{valid: plan_unmet, code: ERR_BOUND_UNMET, stream: stream_q};
             end
           end
         end
@@ -667,170 +418,6 @@ module akb_rc_ctx_engine
     end
   end
 
-  // plan steps
-  always_ff @(posedge clk_i) begin
-    if (phase_q == PH_PLAN) begin
-      unique case (step_q)
-        PlanSums: begin
-          qp_lo_q <= range_lo;
-          qp_hi_q <= range_hi;
-          change_lo_q <= qcalc_t'(current.last_qp) - qcalc_t'(cfg_q.max_dqp);
-          change_hi_q <= qcalc_t'(current.last_qp) + qcalc_t'(cfg_q.max_dqp);
-          unique case (model_q.slot_count)
-            2'd0: begin
-              in_flight_q <= '0;
-              cpb_arrivals_q <= wide_t'(model_q.cpb);
-              debt_rate_q <= wide_t'(model_q.debt);
-            end
-            2'd1: begin
-              in_flight_q <= wide_t'(model_q.slots[0].target);
-              cpb_arrivals_q <= wide_t'(model_q.cpb) + wide_t'(arrival_bits);
-              debt_rate_q <= wide_t'(model_q.debt) - wide_t'(cfg_q.rate_bits);
-            end
-            default: begin
-              in_flight_q <= wide_t'(model_q.slots[0].target) + wide_t'(model_q.slots[1].target);
-              cpb_arrivals_q <= wide_t'(model_q.cpb) + (wide_t'(arrival_bits) <<< 1);
-              debt_rate_q <= wide_t'(model_q.debt) - (wide_t'(cfg_q.rate_bits) <<< 1);
-            end
-          endcase
-          rate_less_size_q <= wide_t'(cfg_q.rate_bits) - wide_t'(cfg_q.cpb_size);
-          side_bits_q <= wide_t'(extra_q) + (current.nonmb_valid ? wide_t'(current.nonmb) : '0);
-          tmin_q <= (cfg_q.tmin == '0) ? wide_t'(1) : wide_t'(cfg_q.tmin);
-          round_q <= DivDenW'(alpha) + (DivDenW'(alpha) << 8);
-          log_mbs_q <= log_y;
-        end
-        PlanFill: begin
-          qp_q <= clip(qcalc_t'(qps.constant), qp_lo_q, qp_hi_q);
-          unmet_q <= 1'b0;
-          fill_q <= cpb_arrivals_q - in_flight_q;
-          vbr_dev_q <= debt_rate_q + in_flight_q;
-          above_q <= (wide_t'(cfg_q.cpb_size) >>> 3) + side_bits_q;
-          below_q <= rate_less_size_q - side_bits_q;
-          log_size_q <= log_y;
-        end
-        PlanDev: begin
-          fill_capped_q <= (vbr && fill_q > wide_t'(cfg_q.cpb_size)) ?
-              wide_t'(cfg_q.cpb_size) : fill_q;
-          dev_q <= cbr ? fill_q - (wide_t'(cfg_q.cpb_size) >>> 1) : -vbr_dev_q;
-          log_rate_q <= log_y;
-        end
-        PlanBounds: begin
-          dev_mag_q <= sat_mag((dev_q < 0) ? -dev_q : dev_q);
-          dev_negative_q <= dev_q < 0;
-          dev_zero_q <= dev_q == '0;
-          upper_wide_q <= fill_capped_q - above_q;
-          lower_wide_q <= fill_capped_q + below_q;
-        end
-        PlanLogDev: begin
-          log_dev_q <= log_y;
-          complexity_q <= long_log_t'(current.complexity) +
-              ((pic_act_valid_q && current.activity_valid) ? long_log_t'(product >>> 8) : '0);
-          upper_q <= sat_cpb(upper_wide_q);
-          upper_positive_q <= upper_wide_q > 0;
-          lower_q <= sat_mag(lower_wide_q);
-          lower_positive_q <= lower_wide_q > 0;
-        end
-        PlanScale: begin
-          exp_in_q <= log_t'(log_dev_q) - log_t'(log_size_q) + ExpBias;
-          log_upper_q <= log_y;
-        end
-        PlanRel: begin
-          log_lower_q  <= log_y;
-          diff_upper_q <= complexity_q - long_log_t'(log_upper_q);
-        end
-        PlanDivUpper: begin
-          diff_lower_q <= complexity_q - long_log_t'(log_lower_q);
-        end
-        PlanTargetLog: begin
-          log_target_q <= log_t'(log_rate_q) + log_t'(ratio) + log_t'(product >>> 8);
-        end
-        PlanTarget: target_q <= exp_value;
-        PlanShare: share_wide_q <= wide_t'(target_q) - side_bits_q;
-        PlanDivLower: begin
-          qfor_upper_q <= qfor;
-          share_q <= BitsW'((share_wide_q > tmin_q) ? share_wide_q : tmin_q);
-        end
-        PlanLogShare: log_share_q <= log_y;
-        PlanDiffShare: diff_share_q <= complexity_q - long_log_t'(log_share_q);
-        PlanDivShare: qfor_lower_q <= qfor;
-        PlanLimit: begin
-          if (!idr_q && current.last_valid && qfor < change_lo_q) begin
-            q_q <= change_lo_q;
-          end else if (!idr_q && current.last_valid && qfor > change_hi_q) begin
-            q_q <= change_hi_q;
-          end else begin
-            q_q <= qfor;
-          end
-        end
-        PlanBound: begin
-          q_q   <= q_bounded;
-          qlo_q <= upper_positive_q ? qfor_upper_q : QpCeiling;
-        end
-        PlanClip: begin
-          if (current.complexity_valid) begin
-            qp_q <= q_clipped;
-            unmet_q <= (qcalc_t'(q_clipped) < qlo_q) ||
-                (cbr && lower_positive_q && qcalc_t'(q_clipped) > qfor_lower_q);
-          end else begin
-            qp_q <= clip(qcalc_t'(qps.init), qp_lo_q, qp_hi_q);
-            unmet_q <= 1'b0;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // completion steps
-  always_ff @(posedge clk_i) begin
-    if (phase_q == PH_COMP) begin
-      unique case (step_q)
-        CompSums: begin
-          size_q <= lost_q ? wide_t'(slot_q.target) :
-              (wide_t'(bytes_q) <<< 3) + wide_t'(slot_q.extra_bits);
-          qp_level_q <= wide_t'(qp_sum_q) + (wide_t'(mbs_q) <<< 3) + (wide_t'(mbs_q) <<< 2);
-          nonmb_q <= ((wide_t'(bytes_q) <<< 3) > wide_t'(mb_bits_q)) ?
-              (wide_t'(bytes_q) <<< 3) - wide_t'(mb_bits_q) : '0;
-          log_mb_q <= log_y;
-          debt_decay_q <= wide_t'(model_q.debt) >>> cfg_q.vbr_decay;
-          updated_q <= rate_mode && !lost_q && !invalid_q && !aborted_q && (mbs_q != '0);
-        end
-        CompStart: begin
-          cpb_left_q <= wide_t'(model_q.cpb) - size_q;
-          size_less_rate_q <= size_q - wide_t'(cfg_q.rate_bits);
-          debt_kept_q <= wide_t'(model_q.debt) - debt_decay_q;
-          nonmb_diff_q <= nonmb_q - wide_t'(current.nonmb);
-        end
-        CompFill: begin
-          cpb_full_q <= cpb_left_q + wide_t'(refill_bits);
-          debt_wide_q <= debt_kept_q + size_less_rate_q;
-          nonmb_wide_q <= current.nonmb_valid ?
-              wide_t'(current.nonmb) + (nonmb_diff_q >>> 2) : nonmb_q;
-          underflow_q <= rate_mode && (cpb_left_q < 0);
-        end
-        CompOver: begin
-          over_q <= cpb_full_q - wide_t'(cfg_q.cpb_size);
-          debt_new_q <= sat_cpb(debt_wide_q);
-          nonmb_new_q <= sat_bits(nonmb_wide_q);
-        end
-        CompCpb: begin
-          cpb_new_q <= sat_cpb((over_q > 0) ? wide_t'(cfg_q.cpb_size) : cpb_full_q);
-          stuffing_q <= (cbr && over_q > 0) ? sat_bits(over_q) : '0;
-          base_q <= long_log_t'(current.complexity) +
-              ((slot_q.pic_act_valid && current.activity_valid) ?
-              long_log_t'(product >>> 8) : '0);
-        end
-        CompMean: mean_q <= MeanQpW'($signed({1'b0, quotient}) - MeanBias);
-        CompObserve: observed_q <= long_log_t'(log_mb_q) + long_log_t'(product >>> 8);
-        CompModel: begin
-          complexity_new_q <= current.complexity_valid ?
-              sat_log(base_q + long_log_t'(product >>> 8)) : sat_log(observed_q);
-        end
-        default: ;
-      endcase
-    end
-  end
-
   // model word written back
   always_comb begin
     model_next = model_q;
@@ -843,15 +430,15 @@ module akb_rc_ctx_engine
         model_next.slot_count = model_q.slot_count - 1'b1;
       end
       if (rate_mode) begin
-        model_next.cpb = cpb_new_q;
+        model_next.cpb = comp_cpb;
       end
       if (vbr) begin
-        model_next.debt = debt_new_q;
+        model_next.debt = comp_debt;
       end
-      if (updated_q) begin
-        type_next.nonmb = nonmb_new_q;
+      if (comp_updated) begin
+        type_next.nonmb = comp_nonmb;
         type_next.nonmb_valid = 1'b1;
-        type_next.complexity = complexity_new_q;
+        type_next.complexity = comp_complexity;
         type_next.complexity_valid = 1'b1;
         if (slot_q.pic_act_valid) begin
           type_next.activity = slot_q.pic_act;
@@ -859,11 +446,11 @@ module akb_rc_ctx_engine
         end
       end
     end else begin
-      type_next.last_qp = qp_q;
+      type_next.last_qp = plan_qp;
       type_next.last_valid = 1'b1;
       if (model_q.slot_count == '0) begin
         model_next.slots[0] = '{
-            target: quick_q ? '0 : target_q,
+            target: quick_q ? '0 : plan_target,
             pic_type: type_q,
             extra_bits: extra_q,
             pic_act_valid: pic_act_valid_q,
@@ -872,7 +459,7 @@ module akb_rc_ctx_engine
         model_next.slot_count = 2'd1;
       end else begin
         model_next.slots[1] = '{
-            target: quick_q ? '0 : target_q,
+            target: quick_q ? '0 : plan_target,
             pic_type: type_q,
             extra_bits: extra_q,
             pic_act_valid: pic_act_valid_q,
@@ -888,20 +475,20 @@ module akb_rc_ctx_engine
   always_ff @(posedge clk_i) begin
     if (finish && !comp_job_q) begin
       plan_o.disabled <= !cfg_q.enable;
-      plan_o.qp <= qp_q;
-      plan_o.unmet <= unmet_q;
+      plan_o.qp <= plan_qp;
+      plan_o.unmet <= plan_unmet;
       plan_o.mode <= cfg_q.mode;
       plan_o.position <= position_q;
       plan_o.cfg_gen <= gen_q;
       plan_o.completions <= (kind_q == JOB_CONST) ? '0 : model_q.completions;
-      plan_o.target <= quick_q ? '0 : target_q;
-      plan_o.target_mb <= quick_q ? BitsW'(1) : share_q;
-      plan_o.log_target_mb <= quick_q ? '0 : log_t'(log_share_q);
-      plan_o.log_pic_mbs <= log_t'(log_mbs_q);
-      plan_o.upper_mb <= quick_q ? '0 : upper_q;
+      plan_o.target <= quick_q ? '0 : plan_target;
+      plan_o.target_mb <= quick_q ? BitsW'(1) : plan_target_mb;
+      plan_o.log_target_mb <= quick_q ? '0 : log_t'(plan_log_target_mb);
+      plan_o.log_pic_mbs <= log_t'(plan_log_pic_mbs);
+      plan_o.upper_mb <= quick_q ? '0 : plan_upper_mb;
       plan_o.alpha <= alpha;
-      plan_o.qp_lo <= qp_lo_q;
-      plan_o.qp_hi <= qp_hi_q;
+      plan_o.qp_lo <= plan_qp_lo;
+      plan_o.qp_hi <= plan_qp_hi;
       plan_o.bu_size <= cfg_q.bu_size;
       plan_o.bu_step <= cfg_q.bu_step;
       plan_o.bu_tol <= cfg_q.bu_tol;
@@ -911,17 +498,17 @@ module akb_rc_ctx_engine
     end
     if (finish && comp_job_q) begin
       rpt_o.zero_1 <= '0;
-      rpt_o.mean_qp <= (mbs_q != '0) ? mean_q : '0;
-      rpt_o.cpb <= rate_mode ? cpb_new_q : model_q.cpb;
-      rpt_o.stuffing <= stuffing_q;
+      rpt_o.mean_qp <= (mbs_q != '0) ? comp_mean_qp : '0;
+      rpt_o.cpb <= rate_mode ? comp_cpb : model_q.cpb;
+      rpt_o.stuffing <= comp_stuffing;
       rpt_o.target <= slot_q.target;
       rpt_o.mb_bits <= mb_bits_q;
-      rpt_o.pic_bits <= sat_bits(size_q);
+      rpt_o.pic_bits <= sat_bits(comp_size);
       rpt_o.position <= position_q;
       rpt_o.cfg_gen <= gen_q;
       rpt_o.zero_0 <= 1'b0;
-      rpt_o.updated <= updated_q;
-      rpt_o.underflow <= underflow_q;
+      rpt_o.updated <= comp_updated;
+      rpt_o.underflow <= comp_underflow;
       rpt_o.aborted <= aborted_q;
       rpt_o.invalid <= invalid_q;
       rpt_o.lost <= lost_q;
@@ -952,10 +539,6 @@ module akb_rc_ctx_engine
   `AKB_ASSERT(a_slot_type, phase_q == PH_COMP |-> slot_q.pic_type != PIC_RESERVED, clk_i, rst_ni)
   `AKB_ASSERT(a_slot_count, phase_q == PH_LOAD |-> loaded.slot_count <= 2'd2, clk_i, rst_ni)
   `AKB_ASSERT(a_slot_free, model_write_o && !comp_job_q |-> model_q.slot_count < 2'd2, clk_i,
-              rst_ni)
-  `AKB_ASSERT(a_div_done, (phase_q == PH_PLAN) && (step_q == PlanLimit) |-> !div_busy, clk_i,
-              rst_ni)
-  `AKB_ASSERT(a_mean_done, (phase_q == PH_COMP) && (step_q == CompMean) |-> !div_busy, clk_i,
               rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
