@@ -9,6 +9,8 @@
 
 enum { MODE_CQP, MODE_CBR, MODE_VBR, MODE_RESERVED };
 
+enum { PIC_I, PIC_P, PIC_B };
+
 enum {
     ERR_REQ_STREAM,
     ERR_REQ_DISABLED,
@@ -66,8 +68,8 @@ typedef struct {
 
 /* completion side of a stream's state after some number of completions */
 typedef struct {
-    int64_t L[3], A[3], NM[3];
-    int Lv[3], Av[3], NMv[3];
+    int64_t L[3], A[3], NM[3], D[3];
+    int Lv[3], Av[3], NMv[3], Dv[3];
     int64_t cpb, debt;
     size_t pops;
 } model_state;
@@ -94,7 +96,7 @@ typedef struct {
 } decision;
 
 typedef struct {
-    uint32_t position, bits;
+    uint32_t position, bits, mbs;
 } bits_point;
 
 typedef struct slice {
@@ -152,7 +154,7 @@ typedef struct picture {
     int64_t qp_sum, act_sum;
 
     /* feedback side */
-    int64_t bits;
+    int64_t bits, records;
     bits_point *points;
     size_t point_count, point_capacity;
     uint64_t bytes;
@@ -184,7 +186,7 @@ typedef struct {
     int stream;
     uint32_t first_mb, slice_mbs;
     int last, error, synthetic, abandoned;
-    uint64_t mb_sum;
+    uint64_t mb_sum, mb_records;
 } entry;
 
 typedef struct {
@@ -295,6 +297,14 @@ static int64_t sat_signed(int64_t value, int bits)
 }
 
 static uint32_t sat32(int64_t value) { return (uint32_t)clamp64(value, 0, UINT32_MAX); }
+
+/* complexity a plan or an update starts from */
+static int64_t base_complexity(const model_state *state, int t)
+{
+    if ((t == PIC_I || t == PIC_B) && state->Dv[t] && state->Lv[PIC_P])
+        return sat_signed(state->L[PIC_P] + state->D[t], 20);
+    return state->L[t];
+}
 
 static int sext(uint64_t value, int width)
 {
@@ -580,19 +590,18 @@ static void trim(void)
 
 static void record_bits(picture *p)
 {
-    uint32_t value = sat32(p->bits);
+    bits_point point = {model.position, sat32(p->bits), sat32(p->records)};
     if (p->point_count > 0 && p->points[p->point_count - 1].position == model.position) {
-        p->points[p->point_count - 1].bits = value;
+        p->points[p->point_count - 1] = point;
         return;
     }
     GROW(p->points, p->point_count, p->point_capacity);
-    p->points[p->point_count].position = model.position;
-    p->points[p->point_count].bits = value;
-    p->point_count++;
+    p->points[p->point_count++] = point;
 }
 
-static uint32_t snapshot_bits(const picture *p, uint32_t position)
+static bits_point snapshot(const picture *p, uint32_t position)
 {
+    bits_point none = {position, 0, 0};
     size_t lo = 0, hi = p->point_count;
     while (lo < hi) {
         size_t mid = (lo + hi) / 2;
@@ -601,7 +610,7 @@ static uint32_t snapshot_bits(const picture *p, uint32_t position)
         else
             hi = mid;
     }
-    return lo == 0 ? 0 : p->points[lo - 1].bits;
+    return lo == 0 ? none : p->points[lo - 1];
 }
 
 static void make_job(picture *p, int by_record)
@@ -652,11 +661,13 @@ static void retire_head(int kind, uint32_t bytes, uint32_t mbs, int by_record)
         p->aborted = 1;
         set_err(ERR_STAT_ABORTED, e.stream);
         p->bits -= (int64_t)e.mb_sum;
+        p->records -= (int64_t)e.mb_records;
         record_bits(p);
         break;
     default:
         p->lost = 1;
         p->bits -= (int64_t)e.mb_sum;
+        p->records -= (int64_t)e.mb_records;
         record_bits(p);
         break;
     }
@@ -882,7 +893,7 @@ static void compute_plan(picture *p, const rc_config *c, const model_state *stat
         lt = rc_model_log2((uint64_t)R) + c->ratio[t] + asr(c->gain * rel, 8);
         p->target = rc_model_exp2(lt);
 
-        Lc = state->L[t];
+        Lc = base_complexity(state, t);
         if (p->act_valid && state->Av[t])
             Lc += asr(c->act_weight * ((int64_t)p->pic_act - state->A[t]), 8);
         nm = state->NMv[t] ? state->NM[t] : 0;
@@ -1049,16 +1060,17 @@ static void partition(picture *p)
     }
 }
 
-static int decide(const picture *p, const decision *d, int qc, uint32_t position)
+static int decide(const picture *p, int qc, uint32_t position)
 {
+    bits_point snap = snapshot(p, position);
     int64_t rem, dq, ls, lp, q;
     uint64_t proj;
     if (p->mode == MODE_CQP || p->mode == MODE_RESERVED)
         return qc;
-    rem = max64((int64_t)p->pic_mbs - d->m, 1);
+    rem = max64((int64_t)p->pic_mbs - snap.mbs, 1);
     dq = asr((int64_t)(qc - p->qp) * 683, 4);
     ls = (int64_t)p->log_target_mb + rc_model_log2((uint64_t)rem) - p->log_pic_mbs - asr(p->alpha * dq, 8);
-    proj = (uint64_t)snapshot_bits(p, position) + rc_model_exp2(ls);
+    proj = (uint64_t)snap.bits + rc_model_exp2(ls);
     lp = rc_model_log2(proj);
     if ((int64_t)proj > p->upper_mb)
         q = qc + 2 * p->bu_step;
@@ -1103,7 +1115,7 @@ static int resolve_decisions(picture *p, size_t force_limit)
         } else {
             break;
         }
-        d->qp = decide(p, d, previous->qp, position);
+        d->qp = decide(p, previous->qp, position);
         d->position = position;
         d->position_known = 1;
         d->done = 1;
@@ -1221,7 +1233,7 @@ static int apply_job(picture *p)
         int64_t nonmb = max64(8 * (int64_t)p->job_bytes - p->job_mb_bits, 0);
         int64_t ql = asr((meanq - 1024) * 683, 12);
         int64_t observed = rc_model_log2(p->job_mb_bits) + asr(alpha * ql, 8);
-        int64_t base = state.L[t];
+        int64_t base = base_complexity(&state, t);
         state.NM[t] = sat32(state.NMv[t] ? state.NM[t] + asr(nonmb - state.NM[t], 2) : nonmb);
         state.NMv[t] = 1;
         if (act_valid && state.Av[t])
@@ -1231,6 +1243,10 @@ static int apply_job(picture *p)
         if (act_valid) {
             state.A[t] = pic_act;
             state.Av[t] = 1;
+        }
+        if ((t == PIC_I || t == PIC_B) && state.Lv[PIC_P]) {
+            state.D[t] = sat_signed(state.L[t] - state.L[PIC_P], 16);
+            state.Dv[t] = 1;
         }
     }
 
@@ -1531,7 +1547,9 @@ void rc_model_stat(const uint32_t *rec)
             uint32_t bits = (uint32_t)field(rec, 28, 20);
             if (!head->error) {
                 head->mb_sum += bits;
+                head->mb_records++;
                 head->picture->bits += bits;
+                head->picture->records++;
                 record_bits(head->picture);
             }
         } else {

@@ -190,7 +190,8 @@ static void rate_pictures(void)
     check_mbqp("picture 1 beat 0", 29, 1, 29, 5, 0);
     check_mbqp("picture 1 beat 1", 29, 0, 29, 5, 0);
 
-    /* Decision at m = 2 after 60000 bits: ls = 4222 + 256 - 512 = 3966,
+    /* Decision at m = 2 after two records of 60000 bits in all: rem = 4 - 2,
+       ls = 4222 + 256 - 512 = 3966,
        proj = 60000 + EXP2(3966) = 60000 + 45842 = 105842, LOG2 = 4272,
        above 4222 + 32, so one step up to 30. */
     mb_record(0, 30000);
@@ -252,6 +253,80 @@ static void errors(void)
     expect("CNT_REQUESTS", rc_model_counter(0), 5);
     expect("CNT_PICTURES", rc_model_counter(1), 2);
     expect("CNT_RECORDS", rc_model_counter(2), 11);
+}
+
+/* one picture of four macroblocks, planned and coded */
+static void coded_picture(const char *what, int type, int idr, int qp, unsigned target, unsigned mb_bits,
+                          unsigned bytes, unsigned cpb)
+{
+    uint32_t sqp[4], mbqp[2], rpt[8];
+    int last = 0;
+
+    request(0, type, idr, 1, 1, 0, 4);
+    if (!rc_model_next_sqp(sqp)) {
+        printf("FAIL %s: no slice QP\n", what);
+        failures++;
+        return;
+    }
+    expect(what, get(sqp, 0, 7), (unsigned long long)qp);
+    expect(what, get(sqp, 96, 32), target);
+    activity(4);
+    while (rc_model_next_mbqp(mbqp, &last))
+        expect(what, get(mbqp, 0, 7), (unsigned long long)qp);
+
+    for (unsigned mb = 0; mb < 4; mb++)
+        mb_record(mb, mb_bits);
+    slice_record(bytes, 4);
+    if (!rc_model_next_rpt(rpt)) {
+        printf("FAIL %s: no report\n", what);
+        failures++;
+        return;
+    }
+    expect(what, get(rpt, 14, 1), 1);
+    expect(what, get(rpt, 192, 40), cpb);
+}
+
+static void follow_p(void)
+{
+    uint32_t cfg[12], sqp[4];
+
+    rc_model_reset(4, 8);
+    config(cfg, 0);
+    rc_model_commit(0, cfg);
+
+    /* I, as picture 0 of rate_pictures: L[I] = 5278, NM[I] = 8000 */
+    coded_picture("follow I0", 0, 1, 30, 98904, 20000, 11000, 212000);
+
+    /* First P at qp_init. S = 104000, cpb = 208000, NM[P] = 4000,
+       L[P] = LOG2(100000) + 1109 = 5359. D[I] stays clear because L[I]
+       was updated before there was a P model. */
+    coded_picture("follow P1", 1, 0, 30, 101072, 25000, 13000, 208000);
+
+    /* I from its own L[I]. dev = 8000, rel = 5, T = 99980, Tmb = 91980,
+       QPFOR = 4 + DIVR(6 * (5278 - 4218), 256) = 29. Coded: meanq = 7424,
+       ql = 1067, Lobs = 4201 + 1067 = 5268, L[I] = 5278 + (-640 >> 8) = 5275,
+       then D[I] = 5275 - 5359 = -84. */
+    coded_picture("follow I2", 0, 0, 29, 99980, 22000, 12000, 212000);
+
+    /* P content gets busier. Tmb = 101072 - 4000 = 97072, QP 30.
+       S = 164000, cpb = 148000, Lobs = 4425 + 1109 = 5534,
+       L[P] = 5359 + (64 * 175 >> 8) = 5402. */
+    coded_picture("follow P3", 1, 0, 30, 101072, 40000, 20500, 148000);
+
+    /* I from BASE = 5402 - 84 = 5318. dev = -52000, rel = -33, T = 90696,
+       Tmb = 82696, QPFOR = 4 + DIVR(6 * (5318 - 4178), 256) = 31, with
+       qlo = QPFOR(90000) = 30. Its stale L[I] of 5275 would give 30.
+       Coded: meanq = 7936, ql = 1152, Lobs = 4234 + 1152 = 5386,
+       Lb = BASE = 5318, L[I] = 5318 + (64 * 68 >> 8) = 5335, D[I] = -67. */
+    coded_picture("follow I4", 0, 0, 31, 90696, 24000, 13000, 144000);
+
+    /* BASE = 5402 - 67 = 5335. dev = -56000, rel = -35, T = 89720,
+       Tmb = 81720, QPFOR = 4 + DIVR(6 * (5335 - 4174), 256) = 31. Had the
+       update started from L[I], L[I] would be 5302 and the QP 30. */
+    request(0, 0, 0, 1, 1, 0, 4);
+    expect("follow I5 sqp", rc_model_next_sqp(sqp), 1);
+    expect("follow I5 qp", get(sqp, 0, 7), 31);
+    expect("follow I5 target", get(sqp, 96, 32), 89720);
 }
 
 /* Replay. A random run is decided by the model at the current position and
@@ -540,6 +615,7 @@ int main(void)
     log_and_exp();
     rate_pictures();
     errors();
+    follow_p();
     replay();
     if (failures) {
         printf("%d failures\n", failures);
