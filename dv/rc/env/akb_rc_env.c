@@ -1211,12 +1211,42 @@ static void type_figures(rc_stream *st)
     target_count++;
 }
 
+/* sizes by picture type and the CPB swing over pictures first..last */
+static void window_figures(rc_stream *st, int first, int last, double error_pct)
+{
+    static const char type_names[] = "IPB";
+    double bits[3] = {0}, target_sum[3] = {0};
+    int count[3] = {0}, length;
+    int64_t low = INT64_MAX, high = INT64_MIN;
+    char *line = targets[target_count];
+
+    for (int i = first; i <= last; i++) {
+        const rc_pic_report *r = &st->log[i];
+        if (r->cpb < low) low = r->cpb;
+        if (r->cpb > high) high = r->cpb;
+        if (r->pic_type > 2) continue;
+        bits[r->pic_type] += (double)r->pic_bits + r->stuffing;
+        target_sum[r->pic_type] += r->target;
+        count[r->pic_type]++;
+    }
+    length = snprintf(line, sizeof targets[0], "WINDOW s%d pictures %d..%d %+.1f%%", st->id, first, last, error_pct);
+    for (int t = 0; t < 3 && length < (int)sizeof targets[0]; t++)
+        if (count[t] != 0)
+            length += snprintf(line + length, sizeof targets[0] - length, ", %c %d %.0f/%.0f", type_names[t], count[t],
+                               bits[t] / count[t], target_sum[t] / count[t]);
+    if (length < (int)sizeof targets[0])
+        snprintf(line + length, sizeof targets[0] - length, ", cpb %lld..%lld of %u", (long long)low, (long long)high,
+                 st->first_cfg.cpb_size);
+    target_count++;
+}
+
 static void stream_figures(rc_stream *st, int min_pictures)
 {
     const rc_cfg *c = &st->first_cfg;
     int n = st->log_count;
     double total = 0, rate = c->rate_bits;
-    double worst_window = 0;
+    double worst_window = 0, worst_signed = 0;
+    int worst_first = 0;
     int64_t cpb = c->cpb_init, peak_cpb = c->cpb_init;
     int under = 0, over = 0, mismatch = 0, peak_under = 0;
 
@@ -1246,9 +1276,17 @@ static void stream_figures(rc_stream *st, int min_pictures)
         for (int i = 0; i + fps <= n; i++) {
             double sum = 0;
             for (int k = i; k < i + fps; k++) sum += (double)st->log[k].pic_bits + st->log[k].stuffing;
-            worst_window = fmax(worst_window, fabs(sum / (fps * rate) - 1.0) * 100.0);
+            if (fabs(sum / (fps * rate) - 1.0) * 100.0 > worst_window) {
+                worst_signed = (sum / (fps * rate) - 1.0) * 100.0;
+                worst_window = fabs(worst_signed);
+                worst_first = i;
+            }
         }
     }
+    if (target_count < MAX_TARGETS && c->mode == MODE_CBR && n >= fps)
+        window_figures(st, worst_first, worst_first + fps - 1, worst_signed);
+    if (target_count < MAX_TARGETS)
+        window_figures(st, 0, n - 1, total / (n * rate) * 100.0 - 100.0);
     total = fabs(total / (n * rate) - 1.0) * 100.0;
     if (c->mode == MODE_CBR) {
         target("cbr_rate_pct", st->id, total, 3.0, total <= 3.0);

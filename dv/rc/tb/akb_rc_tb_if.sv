@@ -3,6 +3,7 @@ interface akb_rc_tb_if (
   input logic clk
 );
   logic         rst_n;
+  logic         checks_on;
 
   // slice requests and slice QPs
   logic [127:0] req_tdata;

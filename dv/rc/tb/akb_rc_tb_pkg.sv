@@ -261,6 +261,9 @@ package akb_rc_tb_pkg;
     bit          last_mbqp_tlast = 1;
     int          slice_mbs_queue[$];
     longint      slice_req_cycle[$];
+    bit          slice_held_queue[$];
+    bit          current_slice_held;
+    int          pictures_open[256];
     int          current_slice_mbs;
     int          previous_slice_mbs;
     longint      request_cycle[$];
@@ -293,6 +296,8 @@ package akb_rc_tb_pkg;
       last_mbqp_tlast = 1;
       slice_mbs_queue.delete();
       slice_req_cycle.delete();
+      slice_held_queue.delete();
+      foreach (pictures_open[i]) pictures_open[i] = 0;
       request_cycle.delete();
       request_idle.delete();
       last_busy = vif.cycle;
@@ -386,6 +391,7 @@ package akb_rc_tb_pkg;
         last_output = vif.cycle;
         if (rc_model_check_sqp(sqp) != 0) model_failed("sqp", $sformatf("%032x", sqp));
         rc_env_on_sqp(sqp);
+        if (sqp[12] && !sqp[13]) pictures_open[sqp[31:24]]--;
         if (request_cycle.size() != 0) begin
           if (request_idle[0]) sqp_latency.add(vif.cycle - request_cycle[0], vif.cycle);
           void'(request_cycle.pop_front());
@@ -408,25 +414,33 @@ package akb_rc_tb_pkg;
         last_output = vif.cycle;
         if (rc_model_check_rpt(rpt) != 0) model_failed("rpt", $sformatf("%064x", rpt));
         rc_env_on_report(rpt);
+        if (pictures_open[rpt[7:0]] > 0) pictures_open[rpt[7:0]]--;
       end
     endfunction
 
     // Gaps between QP beats. A slice boundary counts only when both slices
-    // have 64 macroblocks or more and the second was requested well before
-    // the first ended.
+    // have 64 macroblocks or more, the second was requested well before the
+    // first ended, and the second did not wait for the two-picture rule.
     function void mbqp_timing(bit bu_start);
       longint gap = vif.cycle - last_mbqp_cycle - 1;
       longint req_cycle = 0;
       if (last_mbqp_tlast) begin
         previous_slice_mbs = current_slice_mbs;
         current_slice_mbs = 0;
+        current_slice_held = 0;
         if (slice_mbs_queue.size() != 0) begin
           current_slice_mbs = slice_mbs_queue.pop_front();
           req_cycle = slice_req_cycle.pop_front();
+          current_slice_held = slice_held_queue.pop_front();
         end
         if (measure && mbqp_beats > 1 && previous_slice_mbs >= 64 && current_slice_mbs >= 64
-            && req_cycle + 256 < last_mbqp_cycle)
-          slice_gap.add(gap, vif.cycle);
+            && req_cycle + 256 < last_mbqp_cycle) begin
+          if (current_slice_held)
+            $display("TB SLICE GAP excluded: slice at cycle %0d (gap %0d), its request at cycle %0d found two pictures of its stream in flight",
+                     vif.cycle, gap, req_cycle);
+          else
+            slice_gap.add(gap, vif.cycle);
+        end
       end else if (measure) begin
         if (bu_start) bu_gap.add(gap, vif.cycle);
         else mbqp_gap.add(gap, vif.cycle);
@@ -446,6 +460,8 @@ package akb_rc_tb_pkg;
         request_idle.push_back(requests == answers + 1 && vif.cycle - last_busy > 32);
         slice_mbs_queue.push_back(req[99:82]);
         slice_req_cycle.push_back(vif.cycle);
+        slice_held_queue.push_back(req[11] && pictures_open[req[7:0]] >= 2);
+        if (req[11]) pictures_open[req[7:0]]++;
       end
       if (vif.act_tvalid === 1'b1 && vif.act_tready === 1'b1) begin
         act = vif.act_tdata;
@@ -468,7 +484,7 @@ package akb_rc_tb_pkg;
     task run();
       forever begin
         @(posedge vif.clk);
-        if (vif.rst_n !== 1'b1) continue;
+        if (vif.rst_n !== 1'b1 || vif.checks_on !== 1'b1) continue;
         rc_model_edge(vif.cycle);
         apb_edge();
         input_edge();
@@ -923,6 +939,7 @@ package akb_rc_tb_pkg;
       join_none
 
       // the power-on reset comes from the top
+      wait (vif.checks_on === 1'b1);
       repeat (5) @(posedge vif.clk);
       #300ps;
       vif.rst_n = 1'b1;

@@ -2,6 +2,7 @@
 module akb_rc_tb_sva (
   input logic         clk_i,
   input logic         rst_ni,
+  input logic         checks_on_i,
   input logic [127:0] sqp_tdata_i,
   input logic         sqp_tvalid_i,
   input logic         sqp_tready_i,
@@ -20,24 +21,24 @@ module akb_rc_tb_sva (
 );
 
   // a beat is held until it moves
-  a_sqp_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_sqp_held: assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_i)
     sqp_tvalid_i && !sqp_tready_i |=> sqp_tvalid_i && $stable(sqp_tdata_i))
     else $error("sqp beat changed before it moved");
-  a_mbqp_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_mbqp_held: assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_i)
     mbqp_tvalid_i && !mbqp_tready_i |=> mbqp_tvalid_i && $stable(mbqp_tdata_i) && $stable(mbqp_tlast_i))
     else $error("mbqp beat changed before it moved");
-  a_rpt_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_rpt_held: assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_i)
     rpt_tvalid_i && !rpt_tready_i |=> rpt_tvalid_i && $stable(rpt_tdata_i))
     else $error("report beat changed before it moved");
 
   // nothing moves while the reset input is low
-  a_reset_quiet: assert property (@(posedge clk_i)
+  a_reset_quiet: assert property (@(posedge clk_i) disable iff (!checks_on_i)
     !rst_ni |-> !sqp_tvalid_i && !mbqp_tvalid_i && !rpt_tvalid_i && !req_tready_i && !act_tready_i
       && !stat_tready_i && !pready_i && !irq_i)
     else $error("a port is active in reset");
 
   // no unknown handshake signal out of reset
-  a_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_known: assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on_i)
     !$isunknown({sqp_tvalid_i, mbqp_tvalid_i, rpt_tvalid_i, req_tready_i, act_tready_i, stat_tready_i, pready_i, irq_i}))
     else $error("unknown value on a handshake signal");
 endmodule

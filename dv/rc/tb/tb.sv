@@ -19,9 +19,23 @@ module tb #(
   // Power-on reset. The reset falls at 1 ns, in a time step of its own and
   // two nanoseconds before the first rising clock edge, so that every
   // simulator orders the asynchronous reset ahead of the first sample.
+  // Every flop starts at zero in a two-state build, so the block's
+  // synchronized reset would never fall and flops that reset to one would
+  // stay unreset. There the reset is held high for three edges first, to
+  // fill the synchronizer with ones, and every check waits for checks_on.
+  // The block's own assertions are off until then as well.
   initial begin
+    ports.checks_on = 1'b0;
     ports.rst_n = 1'b1;
+`ifdef VERILATOR
+    $assertoff(0, dut);
+    repeat (3) @(posedge clk);
+`endif
     #1 ports.rst_n = 1'b0;
+    ports.checks_on = 1'b1;
+`ifdef VERILATOR
+    $asserton(0, dut);
+`endif
   end
 
   initial ports.cycle = 0;
@@ -69,6 +83,7 @@ module tb #(
   akb_rc_tb_sva sva (
     .clk_i        (clk),
     .rst_ni       (ports.rst_n),
+    .checks_on_i  (ports.checks_on),
     .sqp_tdata_i  (ports.sqp_tdata),
     .sqp_tvalid_i (ports.sqp_tvalid),
     .sqp_tready_i (ports.sqp_tready),
