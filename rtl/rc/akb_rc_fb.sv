@@ -589,6 +589,37 @@ module akb_rc_fb
   `AKB_ASSERT(a_fit_idle, !d_valid_q |-> (d_fit_q == '0), clk_i, rst_ni)
   `AKB_ASSERT(a_position_step, position_q - $past(position_q) <= PosW'(1), clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
+
+  // Job positions never go back, and the done counts move with the jobs:
+  // their sum over the streams equals the jobs sent plus the one waiting.
+  logic [PosW-1:0] last_job_position_q;
+  logic [1:0] jobs_sent_q;
+  logic [1:0] done_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_job_position_q <= '0;
+      jobs_sent_q <= '0;
+    end else if (comp_valid_o && comp_ready_i) begin
+      last_job_position_q <= comp_o.position;
+      jobs_sent_q <= jobs_sent_q + 2'd1;
+    end
+  end
+
+  always_comb begin
+    done_sum = '0;
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      done_sum = done_sum + done_count_q[i];
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  `AKB_ASSERT(
+      a_job_position_order,
+      comp_valid_o |-> (comp_o.position - last_job_position_q) <= (accepted_q - last_job_position_q),
+      clk_i, rst_ni)
+  `AKB_ASSERT(a_done_counts, done_sum == jobs_sent_q + 2'(comp_valid_o), clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

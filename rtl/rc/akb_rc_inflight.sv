@@ -100,6 +100,18 @@ module akb_rc_inflight
   `AKB_ASSERT(a_empty_slots_zero, stray_slot == '0, clk_i, rst_ni)
   `AKB_ASSERT(a_push_lands, push |=> entries_q[$past(tail)] == $past(push_i), clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
+
+  // a mark reaches every entry of its stream that was held when it came
+  for (genvar i = 0; i < DEPTH; i++) begin : g_mark_check
+    logic covered;
+
+    assign covered = mark_valid_i && (CountW'(i) < count_q) &&
+        (mark_all_i || (entries_q[i].stream == mark_stream_i)) && !(pop_i && (i == 0));
+
+    /* verilator lint_off SYNCASYNCNET */
+    `AKB_ASSERT(a_mark_lands, covered |=> entries_q[i-32'($past(pop_i))].abandoned, clk_i, rst_ni)
+    /* verilator lint_on SYNCASYNCNET */
+  end
 `endif
 
 endmodule
