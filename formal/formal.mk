@@ -13,7 +13,12 @@ FORMAL_TASKS_fifo := depth1 depth3 depth4
 FORMAL_SBY_bae := formal/bae/bae.sby
 FORMAL_TASKS_bae := stages items bits out_shape out_pick0 out_pick1 out_pick2 out_cover
 
-FORMAL_PROOFS := ep fifo bae
+FORMAL_SBY_rc_inflight := formal/rc_inflight/rc_inflight.sby
+FORMAL_TASKS_rc_inflight := depth2 depth4 depth8
+FORMAL_SBY_rc_fb := formal/rc_fb/rc_fb.sby
+FORMAL_TASKS_rc_fb := slices2 slices4 cover
+
+FORMAL_PROOFS := ep fifo bae rc_inflight rc_fb
 FORMAL_CHECKS := $(foreach p,$(FORMAL_PROOFS),$(addprefix formal/$p/,$(FORMAL_TASKS_$p)))
 
 formal_proof = $(firstword $(subst /, ,$1))
