@@ -56,6 +56,7 @@ module akb_rc_ctx
   localparam int unsigned AddrW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned CfgEntryW = $bits(rc_cfg_entry_t);
   localparam int unsigned ModelW = $bits(rc_model_t);
+  localparam int unsigned ModelLimitW = 512;
 
   stream_t engine_stream;
   logic engine_cfg_read;
@@ -102,6 +103,11 @@ module akb_rc_ctx
       .wdata_i(reg_cfg_wdata_i),
       .rdata_o(cfg_rdata)
   );
+
+  // A wider model word would take a third column of macros.
+  if (ModelW > ModelLimitW) begin : g_model_too_wide
+    $error("model word of %0d bits exceeds %0d", ModelW, ModelLimitW);
+  end
 
   akb_ram_sp #(
       .DEPTH(NUM_STREAMS),

@@ -3,8 +3,9 @@
 // The engine steps this datapath through a completion job, one step a cycle.
 // We size the picture, settle the buffer and the VBR debt with it, take the
 // mean QP from the divider and fold the observed complexity into the type
-// model with the smoothing weight. A lost, invalid or aborted picture moves
-// the buffer but leaves the type model alone.
+// model with the smoothing weight, then take an I or B complexity's new offset
+// to the P model. A lost, invalid or aborted picture moves the buffer but
+// leaves the type model alone.
 module akb_rc_ctx_comp
   import akb_rc_pkg::*;
   import akb_rc_ctx_pkg::*;
@@ -31,6 +32,7 @@ module akb_rc_ctx_comp
     input logic           [ BitsW-1:0] mb_bits_i,
     input mb_count_t                   mbs_i,
     input logic signed    [SumQpW-1:0] qp_sum_i,
+    input log_t                        base_i,
     input logic signed    [ ActLogW:0] act_diff_i,
     input logic           [       9:0] alpha_i,
     input logic                        cbr_i,
@@ -55,7 +57,8 @@ module akb_rc_ctx_comp
     output logic        [    NmW-1:0] nonmb_o,
     output logic        [  BitsW-1:0] stuffing_o,
     output logic signed [MeanQpW-1:0] mean_qp_o,
-    output log_t                      complexity_o
+    output log_t                      complexity_o,
+    output logic signed [OffsetW-1:0] offset_o
 );
 
   `include "akb_assert.svh"
@@ -73,6 +76,7 @@ module akb_rc_ctx_comp
   localparam step_t CompObserve = 5'd17;
   localparam step_t CompSmooth = 5'd18;
   localparam step_t CompModel = 5'd21;
+  localparam step_t CompOffset = 5'd22;
 
   // fixed-point constants
   localparam logic [MulAW-1:0] QpToLog = MulAW'(683);
@@ -80,6 +84,7 @@ module akb_rc_ctx_comp
   localparam logic signed [MeanW-1:0] SlopeBias = MeanW'(4096);
 
   logic [31:0] refill_bits;
+  log_t p_complexity;
 
   // step registers
   wide_t size_q;
@@ -105,8 +110,10 @@ module akb_rc_ctx_comp
   logic signed [MeanQpW-1:0] mean_q;
   long_log_t observed_q;
   log_t complexity_new_q;
+  logic signed [OffsetW-1:0] offset_new_q;
 
-  assign refill_bits = cbr_i ? cfg_i.rate_bits : cfg_i.peak_bits;
+  assign refill_bits  = cbr_i ? cfg_i.rate_bits : cfg_i.peak_bits;
+  assign p_complexity = model_i.types[type_index(PIC_P)].complexity;
 
   // shared unit operands
   always_comb begin
@@ -179,7 +186,7 @@ module akb_rc_ctx_comp
         CompCpb: begin
           cpb_new_q <= sat_cpb((over_q > 0) ? wide_t'(cfg_i.cpb_size) : cpb_full_q);
           stuffing_q <= (cbr_i && over_q > 0) ? sat_bits(over_q) : '0;
-          base_q <= long_log_t'(type_model_i.complexity) +
+          base_q <= long_log_t'(base_i) +
               ((slot_i.pic_act_valid && type_model_i.activity_valid) ?
               long_log_t'(product_i >>> 8) : '0);
         end
@@ -189,12 +196,15 @@ module akb_rc_ctx_comp
           complexity_new_q <= type_model_i.complexity_valid ?
               sat_log(base_q + long_log_t'(product_i >>> 8)) : sat_log(observed_q);
         end
+        CompOffset: begin
+          offset_new_q <= sat_offset(long_log_t'(complexity_new_q) - long_log_t'(p_complexity));
+        end
         default: ;
       endcase
     end
   end
 
-  assign last_o = step_i == CompModel;
+  assign last_o = step_i == CompOffset;
   assign size_o = size_q;
   assign updated_o = updated_q;
   assign underflow_o = underflow_q;
@@ -204,6 +214,7 @@ module akb_rc_ctx_comp
   assign stuffing_o = stuffing_q;
   assign mean_qp_o = mean_q;
   assign complexity_o = complexity_new_q;
+  assign offset_o = offset_new_q;
 
   // checks
   /* verilator lint_off SYNCASYNCNET */

@@ -68,14 +68,6 @@ module akb_rc_ctx_engine
 
   localparam logic [9:0] AlphaFloor = 10'd64;
 
-  function automatic logic [1:0] type_index(pic_type_e pic_type);
-    unique case (pic_type)
-      PIC_P:   return 2'd1;
-      PIC_B:   return 2'd2;
-      default: return 2'd0;
-    endcase
-  endfunction
-
   // control
   phase_e phase_q;
   step_t step_q;
@@ -113,6 +105,7 @@ module akb_rc_ctx_engine
   mb_count_t mbs_q;
   logic signed [SumQpW-1:0] qp_sum_q;
   logic signed [ActLogW:0] act_diff_q;
+  log_t base_q;
 
   // words read for the job
   rc_cfg_t cfg_q;
@@ -123,6 +116,11 @@ module akb_rc_ctx_engine
   rc_model_t loaded;
   rc_slot_t loaded_slot;
   rc_type_model_t current;
+  log_t p_complexity;
+  logic p_valid;
+  rc_offset_t offset;
+  logic follow_p;
+  log_t p_base;
   logic [9:0] alpha;
   logic rate_mode;
   logic cbr;
@@ -149,6 +147,7 @@ module akb_rc_ctx_engine
   logic [BitsW-1:0] comp_stuffing;
   logic signed [MeanQpW-1:0] comp_mean_qp;
   log_t comp_complexity;
+  logic signed [OffsetW-1:0] comp_offset;
 
   // shared units
   math_ops_t plan_math;
@@ -163,6 +162,10 @@ module akb_rc_ctx_engine
 
   rc_model_t model_next;
   rc_type_model_t type_next;
+  logic offset_i_valid;
+  logic offset_b_valid;
+  logic complexity_i_valid;
+  logic complexity_b_valid;
 
   // job intake
   assign comp_ready_o = phase_q == PH_IDLE;
@@ -194,6 +197,11 @@ module akb_rc_ctx_engine
 
   // job fields
   assign current = model_q.types[type_index(type_q)];
+  assign p_complexity = model_q.types[type_index(PIC_P)].complexity;
+  assign p_valid = model_q.types[type_index(PIC_P)].complexity_valid;
+  assign offset = model_q.offsets[offset_index(type_q)];
+  assign follow_p = (type_q == PIC_I || type_q == PIC_B) && offset.offset_valid && p_valid;
+  assign p_base = sat_log(long_log_t'(p_complexity) + long_log_t'(offset.offset));
   assign alpha = (cfg_q.alpha < AlphaFloor) ? AlphaFloor : cfg_q.alpha;
   assign cbr = cfg_q.mode == MODE_CBR;
   assign vbr = cfg_q.mode == MODE_VBR;
@@ -215,6 +223,7 @@ module akb_rc_ctx_engine
       .pic_act_valid_i(pic_act_valid_q),
       .pic_mbs_i      (pic_mbs_q),
       .extra_bits_i   (extra_q),
+      .base_i         (base_q),
       .act_diff_i     (act_diff_q),
       .alpha_i        (alpha),
       .cbr_i          (cbr),
@@ -254,6 +263,7 @@ module akb_rc_ctx_engine
       .mb_bits_i   (mb_bits_q),
       .mbs_i       (mbs_q),
       .qp_sum_i    (qp_sum_q),
+      .base_i      (base_q),
       .act_diff_i  (act_diff_q),
       .alpha_i     (alpha),
       .cbr_i       (cbr),
@@ -271,7 +281,8 @@ module akb_rc_ctx_engine
       .nonmb_o     (comp_nonmb),
       .stuffing_o  (comp_stuffing),
       .mean_qp_o   (comp_mean_qp),
-      .complexity_o(comp_complexity)
+      .complexity_o(comp_complexity),
+      .offset_o    (comp_offset)
   );
 
   // shared units, held by the running job
@@ -418,6 +429,13 @@ module akb_rc_ctx_engine
     end
   end
 
+  // complexity base, for both job kinds
+  always_ff @(posedge clk_i) begin
+    if ((phase_q == PH_PLAN || phase_q == PH_COMP) && step_q == '0) begin
+      base_q <= follow_p ? p_base : current.complexity;
+    end
+  end
+
   // model word written back
   always_comb begin
     model_next = model_q;
@@ -443,6 +461,9 @@ module akb_rc_ctx_engine
         if (slot_q.pic_act_valid) begin
           type_next.activity = slot_q.pic_act;
           type_next.activity_valid = 1'b1;
+        end
+        if ((type_q == PIC_I || type_q == PIC_B) && p_valid) begin
+          model_next.offsets[offset_index(type_q)] = '{offset: comp_offset, offset_valid: 1'b1};
         end
       end
     end else begin
@@ -526,6 +547,11 @@ module akb_rc_ctx_engine
   assign idle_o = (phase_q == PH_IDLE) && !plan_valid_q && !rpt_valid_q;
 
   // checks
+  assign offset_i_valid = loaded.offsets[offset_index(PIC_I)].offset_valid;
+  assign offset_b_valid = loaded.offsets[offset_index(PIC_B)].offset_valid;
+  assign complexity_i_valid = loaded.types[type_index(PIC_I)].complexity_valid;
+  assign complexity_b_valid = loaded.types[type_index(PIC_B)].complexity_valid;
+
   /* verilator lint_off SYNCASYNCNET */
   `AKB_ASSERT_HANDSHAKE(a_plan, plan_valid_o, plan_ready_i, plan_o, clk_i, rst_ni)
   `AKB_ASSERT_HANDSHAKE(a_rpt, rpt_valid_o, rpt_ready_i, rpt_o, clk_i, rst_ni)
@@ -538,6 +564,10 @@ module akb_rc_ctx_engine
   `AKB_ASSERT(a_job_type, job_take |-> job_i.pic_type != PIC_RESERVED, clk_i, rst_ni)
   `AKB_ASSERT(a_slot_type, phase_q == PH_COMP |-> slot_q.pic_type != PIC_RESERVED, clk_i, rst_ni)
   `AKB_ASSERT(a_slot_count, phase_q == PH_LOAD |-> loaded.slot_count <= 2'd2, clk_i, rst_ni)
+  `AKB_ASSERT(a_offset_i, phase_q == PH_LOAD && offset_i_valid |-> complexity_i_valid, clk_i,
+              rst_ni)
+  `AKB_ASSERT(a_offset_b, phase_q == PH_LOAD && offset_b_valid |-> complexity_b_valid, clk_i,
+              rst_ni)
   `AKB_ASSERT(a_slot_free, model_write_o && !comp_job_q |-> model_q.slot_count < 2'd2, clk_i,
               rst_ni)
   /* verilator lint_on SYNCASYNCNET */

@@ -40,6 +40,21 @@ package akb_rc_ctx_pkg;
   localparam wide_t BitsMax = WideW'({BitsW{1'b1}});
   localparam long_log_t LogMax = LongLogW'({1'b0, {(LogW - 1) {1'b1}}});
   localparam long_log_t LogMin = -LogMax - LongLogW'(1);
+  localparam long_log_t OffsetMax = LongLogW'({1'b0, {(OffsetW - 1) {1'b1}}});
+  localparam long_log_t OffsetMin = -OffsetMax - LongLogW'(1);
+
+  // model entries of a picture type
+  function automatic logic [1:0] type_index(pic_type_e pic_type);
+    unique case (pic_type)
+      PIC_P:   return 2'd1;
+      PIC_B:   return 2'd2;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic offset_index(pic_type_e pic_type);
+    return pic_type == PIC_B;
+  endfunction
 
   function automatic logic signed [CpbW-1:0] sat_cpb(wide_t value);
     if (value > CpbMax) begin
@@ -75,6 +90,15 @@ package akb_rc_ctx_pkg;
       return LogMin[LogW-1:0];
     end
     return value[LogW-1:0];
+  endfunction
+
+  function automatic logic signed [OffsetW-1:0] sat_offset(long_log_t value);
+    if (value > OffsetMax) begin
+      return OffsetMax[OffsetW-1:0];
+    end else if (value < OffsetMin) begin
+      return OffsetMin[OffsetW-1:0];
+    end
+    return value[OffsetW-1:0];
   endfunction
 
 endpackage

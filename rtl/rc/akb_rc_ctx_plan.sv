@@ -30,6 +30,7 @@ module akb_rc_ctx_plan
     input logic                        pic_act_valid_i,
     input mb_count_t                   pic_mbs_i,
     input logic           [ExtraW-1:0] extra_bits_i,
+    input log_t                        base_i,
     input logic signed    [ ActLogW:0] act_diff_i,
     input logic           [       9:0] alpha_i,
     input logic                        cbr_i,
@@ -330,7 +331,7 @@ module akb_rc_ctx_plan
         end
         PlanLogDev: begin
           log_dev_q <= log_i;
-          complexity_q <= long_log_t'(type_model_i.complexity) +
+          complexity_q <= long_log_t'(base_i) +
               ((pic_act_valid_i && type_model_i.activity_valid) ?
               long_log_t'(product_i >>> 8) : '0);
           upper_q <= sat_cpb(upper_wide_q);

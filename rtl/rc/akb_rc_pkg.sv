@@ -421,6 +421,7 @@ package akb_rc_pkg;
   // Model table word of akb_rc_ctx
 
   localparam int unsigned NmW = 32;
+  localparam int unsigned OffsetW = 16;
 
   // rate model of one picture type
   typedef struct packed {
@@ -434,6 +435,12 @@ package akb_rc_pkg;
     logic               nonmb_valid;       // NMv
   } rc_type_model_t;
 
+  // offset of an I or B complexity to the P complexity
+  typedef struct packed {
+    logic signed [OffsetW-1:0] offset;        // D
+    logic                      offset_valid;  // Dv
+  } rc_offset_t;
+
   // a picture in flight between its plan and its completion
   typedef struct packed {
     logic [BitsW-1:0]   target;
@@ -445,6 +452,7 @@ package akb_rc_pkg;
 
   // the model of one stream; slot 0 is the oldest picture
   typedef struct packed {
+    rc_offset_t [1:0]       offsets;      // I, B
     rc_type_model_t [2:0]   types;
     logic signed [CpbW-1:0] cpb;
     logic signed [CpbW-1:0] debt;
