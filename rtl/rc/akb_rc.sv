@@ -64,6 +64,7 @@ module akb_rc
   localparam int unsigned BuDepth = 4;
   localparam int unsigned CompDepth = 4;
   localparam int unsigned RptDepth = 2;
+  localparam int unsigned MbqpDepth = 2;
   localparam int unsigned IfqCountW = $clog2(SLICES_IN_FLIGHT + 1);
 
   logic rst_n;
@@ -124,6 +125,13 @@ module akb_rc
   rc_snap_req_t snap_req;
   logic snap_rvalid;
   rc_snap_t snap;
+
+  // macroblock QPs to the port
+  logic mbqp_push_valid;
+  logic mbqp_push_ready;
+  logic mbqp_push_last;
+  logic [MbqpW-1:0] mbqp_push;
+  logic mbqp_empty;
 
   // issue sums to the feedback unit
   logic sums_push_valid;
@@ -362,10 +370,10 @@ module akb_rc
       .act_axis_tlast_i  (act_axis_tlast_i),
       .act_axis_tvalid_i (act_axis_tvalid_i),
       .act_axis_tready_o (act_axis_tready_o),
-      .mbqp_axis_tdata_o (mbqp_axis_tdata_o),
-      .mbqp_axis_tlast_o (mbqp_axis_tlast_o),
-      .mbqp_axis_tvalid_o(mbqp_axis_tvalid_o),
-      .mbqp_axis_tready_i(mbqp_axis_tready_i),
+      .mbqp_axis_tdata_o (mbqp_push),
+      .mbqp_axis_tlast_o (mbqp_push_last),
+      .mbqp_axis_tvalid_o(mbqp_push_valid),
+      .mbqp_axis_tready_i(mbqp_push_ready),
       .bu_valid_i        (bu_valid),
       .bu_ready_o        (bu_ready),
       .bu_i              (bu),
@@ -374,6 +382,23 @@ module akb_rc
       .sums_o            (sums_push),
       .err_o             (err_aq),
       .idle_o            (idle_aq)
+  );
+
+  // The port's ready only moves this queue's pointers, so it does not reach
+  // the stall of the AQ pipeline in the same cycle.
+  akb_fifo #(
+      .WIDTH(MbqpW + 1),
+      .DEPTH(MbqpDepth)
+  ) u_mbqp_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .push_valid_i(mbqp_push_valid),
+      .push_ready_o(mbqp_push_ready),
+      .push_data_i ({mbqp_push_last, mbqp_push}),
+      .pop_valid_o (mbqp_axis_tvalid_o),
+      .pop_ready_i (mbqp_axis_tready_i),
+      .pop_data_o  ({mbqp_axis_tlast_o, mbqp_axis_tdata_o}),
+      .empty_o     (mbqp_empty)
   );
 
   akb_fifo #(
@@ -456,7 +481,7 @@ module akb_rc
   );
 
   assign idle = idle_req && idle_ctx && idle_bu && idle_aq && idle_fb && slice_empty && bu_empty &&
-      sums_empty && comp_empty && rpt_empty;
+      sums_empty && comp_empty && rpt_empty && mbqp_empty;
 
   // checks
   /* verilator lint_off SYNCASYNCNET */
