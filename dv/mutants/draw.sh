@@ -113,10 +113,14 @@ for entry in "${entries[@]}"; do
   name=$(basename "$entry" .sv)
   names+=("${name#akb_}")
 done
+# The block's top (akb_rc.sv for akb_rc.f) is a unit of its own and takes no
+# other file.
+top_name=$(basename "$filelist" .f)
+top_name=${top_name#akb_}
 unit_of() {
   local unit=$1 name
   for name in "${names[@]}"; do
-    [[ $1 == "${name}_"* && ${#name} -lt ${#unit} ]] && unit=$name
+    [[ $name != "$top_name" && $1 == "${name}_"* && ${#name} -lt ${#unit} ]] && unit=$name
   done
   echo "$unit"
 }
@@ -225,7 +229,7 @@ test_of() {
   case $unit in
     rc_regs) echo rc/errors ;;
     rc_fb | rc_inflight) echo rc/lost_slices ;;
-    rc_*) echo rc/mix ;;
+    rc | rc_*) echo rc/mix ;;
     regs) echo tb/regs ;;
     ingress*) echo tb/error_all ;;
     cabac_* | res_router) echo tb/cabac_mix ;;
