@@ -21,8 +21,10 @@ cp "$root/$file" "$work/gold.sv"
 awk -v line="$line" -v text="$new" 'NR == line { print text; next } { print }' \
   "$root/$file" > "$work/gate.sv"
 
-# every package of the design, in file-list order
-packages=$(grep '_pkg\.sv$' "$root/rtl/akb_ec.f" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
+# every package of the mutant's block, in file-list order
+filelist=$root/rtl/akb_ec.f
+[[ $file == rtl/rc/* ]] && filelist=$root/rtl/akb_rc.f
+packages=$(grep '_pkg\.sv$' "$filelist" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
 
 # A mutant of a register needs the sequential proof: ID_miter.sv compares
 # the original with the mutant (renamed MODULE_gate) from reset, and PDR
