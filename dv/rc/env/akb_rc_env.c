@@ -287,6 +287,7 @@ static int fps = 30;
 static int uncommitted_stream = -1;
 static int disabled_stream = -1;
 static long untaken_per_stream[MAX_STREAMS];
+static long act_count_slices[2][2];
 static long requests_by_number[MAX_STREAMS];
 static long answers_by_number[MAX_STREAMS];
 
@@ -573,6 +574,13 @@ static rc_slice *new_slice(int stream, rc_stream *st, int first_mb, int slice_mb
     return s;
 }
 
+/* activity beats of a slice that end early or late */
+static int wrong_act_beats(int count)
+{
+    if (count > 1 && rng_pct(50)) return count - rng_range(1, count - 1 < 3 ? count - 1 : 3);
+    return count + rng_range(1, 3);
+}
+
 /* the next slice of an open picture */
 static void push_slice_request(rc_stream *st)
 {
@@ -611,6 +619,7 @@ static void push_error_request(const char *name)
     rc_stream *st = &streams[rng_range(0, stream_count - 1)];
     int stream = st->id, type = rng_range(0, 2), first = 1, last = 1;
     int pic_mbs = st->pic_mbs, width = st->width, first_mb = 0, count = clampi(rng_range(1, 8), 1, st->pic_mbs);
+    int beats;
     rc_slice *s;
     rc_action *a;
 
@@ -643,13 +652,12 @@ static void push_error_request(const char *name)
         return;
     }
     if (width > 1023) width = 1023;
-    s = new_slice(stream, NULL, first_mb, count, pic_mbs, count);
+    beats = rng_pct(case_int("error_act_count_pct", 0)) ? wrong_act_beats(count) : count;
+    s = new_slice(stream, NULL, first_mb, count, pic_mbs, beats);
     s->error = 1;
     s->pic_type = type;
-    for (int k = 0; k < count; k++) {
-        s->act[k] = make_act(rng_gauss(), 20, 2);
-        s->cplx[k] = 300.0f;
-    }
+    for (int k = 0; k < beats; k++) s->act[k] = make_act(rng_gauss(), 20, 2);
+    for (int k = 0; k < count; k++) s->cplx[k] = 300.0f;
     pack_req(s->req, stream, type, 0, first, last, rng_pct(50), rng_range(0, 4095), pic_mbs, width, first_mb, count, 0);
     a = action_push(RC_ACT_REQ, 0, stream);
     a->slice = s;
@@ -1032,6 +1040,8 @@ void rc_env_on_mbqp(const uint32_t *mbqp, unsigned char last, int64_t cycle)
     s->qp_seen++;
     if (last) {
         int64_t delay = case_draw("delay", 0, 40);
+        if (s->qp_seen == s->act_beats && s->act_beats != s->slice_mbs)
+            act_count_slices[(mbqp[0] >> 8) & 1][s->act_beats > s->slice_mbs]++;
         if (rng_permille(case_int("long_delay_rate", 20))) delay = case_draw("long_delay", 200, 2000);
         s->release = now_cycle + delay > last_release ? now_cycle + delay : last_release;
         last_release = s->release;
@@ -1146,6 +1156,11 @@ void rc_env_on_report(const uint32_t *rpt)
         printf("report stream %d type %u: bits %u target %u mb_bits %u stuffing %u cpb %lld mean_qp %d flags %x\n", id,
                (rpt[0] >> 8) & 3, r->pic_bits, r->target, rpt[3], r->stuffing, (long long)r->cpb,
                (int)((rpt[7] >> 8) & 0x7FFF) - (int)(((rpt[7] >> 22) & 1) << 15), (rpt[0] >> 10) & 31);
+}
+
+int rc_env_act_count_slices(int error, int late)
+{
+    return (int)act_count_slices[error != 0][late != 0];
 }
 
 int rc_env_busy(void)

@@ -31,6 +31,7 @@ int rc_env_next_stat(int64_t cycle, uint32_t *rec, int *measure);
 void rc_env_on_report(const uint32_t *rpt);
 
 int rc_env_busy(void);
+int rc_env_act_count_slices(int error, int late);
 const char *rc_env_state(void);
 const char *rc_env_target(int index);
 

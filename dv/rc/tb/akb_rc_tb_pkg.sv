@@ -18,6 +18,7 @@ package akb_rc_tb_pkg;
   import "DPI-C" function int rc_env_next_stat(input longint cycle, output bit [63:0] rec, output int measure);
   import "DPI-C" function void rc_env_on_report(input bit [255:0] rpt);
   import "DPI-C" function int rc_env_busy();
+  import "DPI-C" function int rc_env_act_count_slices(input int error, input int late);
   import "DPI-C" function string rc_env_state();
   import "DPI-C" function string rc_env_target(input int index);
 
@@ -66,6 +67,13 @@ package akb_rc_tb_pkg;
                                      "STAT_LOST", "STAT_STRAY", "STAT_MBCOUNT", "STAT_ABORTED", "CMD_REFUSED",
                                      "CPB_UNDERFLOW", "BOUND_UNMET"};
   localparam logic [31:0] ErrMask = 32'h0000_1FFF;
+  localparam int CmdLimit = 16;
+  localparam logic [31:0] ParamsMask = 32'h007F_01FF;
+
+  // bits of each CFG word that the stream configuration defines
+  localparam logic [31:0] CfgMasks[12] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+                                           32'h3FFF_FFFF, 32'h00FF_FFFF, 32'h7FFF_FFFF, 32'hFFFF_FFFF, 32'h7F7F_7F7F,
+                                           32'h7F7F_7F7F, 32'h7F7F_7F7F};
 
   // actions of the scenario generator
   localparam int ActDone = 0;
@@ -163,6 +171,7 @@ package akb_rc_tb_pkg;
     logic [31:0] rdata;
     bit          slverr;
     bit          timed_out;
+    bit          interrupted;
     int          epoch;
     int          waited;
 
@@ -185,6 +194,7 @@ package akb_rc_tb_pkg;
     task access(logic [11:0] addr, bit write, logic [31:0] data, int max_wait = 16, logic [3:0] strb = 4'hF);
       int start_epoch = epoch;
       timed_out = 0;
+      interrupted = 0;
       waited = 0;
       slverr = 0;
       vif.psel <= 1'b1;
@@ -198,7 +208,10 @@ package akb_rc_tb_pkg;
       vif.penable <= 1'b1;
       forever begin
         @(posedge vif.clk);
-        if (epoch != start_epoch) return;
+        if (epoch != start_epoch) begin
+          interrupted = 1;
+          return;
+        end
         if (vif.pready === 1'b1) break;
         waited++;
         if (waited == max_wait + 1) begin
@@ -222,9 +235,17 @@ package akb_rc_tb_pkg;
       if (slverr) rc_log::fail($sformatf("write of %03x completed with pslverr", addr));
     endtask
 
+    // an access that must complete with pslverr
+    task expect_error(logic [11:0] addr, bit write, logic [31:0] data, string what);
+      access(addr, write, data);
+      if (!interrupted && !slverr)
+        rc_log::fail($sformatf("%s of %03x completed without pslverr", what, addr));
+    endtask
+
     task expect_read(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, string what);
       logic [31:0] data;
       read(addr, data);
+      if (interrupted) return;
       if ((data & mask) !== (expected & mask))
         rc_log::fail($sformatf("%s: register %03x reads %08x, expected %08x (mask %08x)", what, addr, data, expected,
                                mask));
@@ -243,8 +264,11 @@ package akb_rc_tb_pkg;
     // configuration shadow and command bookkeeping
     logic [31:0] staging[12];
     bit [383:0]  stream_cfg[256];
+    logic [15:0] stream_gen[256];
     int          model_failures;
     bit          cmd_active;
+    int          cmd_op;
+    longint      cmd_start;
 
     // counts since the last reset
     longint      requests, answers, act_beats, mbqp_beats, records, reports;
@@ -257,6 +281,7 @@ package akb_rc_tb_pkg;
     rc_figure    slice_gap;
     rc_figure    sqp_latency;
     rc_figure    stat_stalls;
+    rc_figure    cmd_time;
     longint      last_mbqp_cycle;
     bit          last_mbqp_tlast = 1;
     int          slice_mbs_queue[$];
@@ -280,6 +305,7 @@ package akb_rc_tb_pkg;
       slice_gap = new("slice_to_slice_gap_cycles", 0);
       sqp_latency = new("slice_qp_latency_cycles", 128);
       stat_stalls = new("stat_stall_cycles", 0);
+      cmd_time = new("command_cycles", CmdLimit);
       on_reset();
     endfunction
 
@@ -287,6 +313,7 @@ package akb_rc_tb_pkg;
       model_failures = 0;
       cmd_active = 0;
       foreach (staging[i]) staging[i] = '0;
+      foreach (stream_gen[i]) stream_gen[i] = '0;
       requests = 0;
       answers = 0;
       act_beats = 0;
@@ -329,6 +356,7 @@ package akb_rc_tb_pkg;
           OpCommit: begin
             foreach (staging[i]) cfg[32*i+:32] = staging[i];
             stream_cfg[stream] = cfg;
+            stream_gen[stream]++;
             rc_model_commit(stream, cfg);
           end
           OpInit: expect_refused = rc_model_init(stream) == 0;
@@ -354,15 +382,29 @@ package akb_rc_tb_pkg;
       if (op == OpFlushAll) rc_model_flush_all();
     endfunction
 
+    // COMMIT, INIT and READ, refused or not, from the first access-phase
+    // edge to the edge that samples pready
+    function void command_time();
+      longint cycles = vif.cycle - cmd_start;
+      if (cmd_op != OpCommit && cmd_op != OpInit && cmd_op != OpRead) return;
+      cmd_time.add(cycles, vif.cycle);
+      if (cycles > CmdLimit)
+        rc_log::fail($sformatf("CMD op %0d took %0d cycles from its access phase at cycle %0d, the limit is %0d",
+                               cmd_op, cycles, cmd_start, CmdLimit));
+    endfunction
+
     function void apb_edge();
       int index;
       logic [31:0] value;
       if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pwrite === 1'b1 && vif.paddr == RegCmd && !cmd_active) begin
         cmd_active = 1;
+        cmd_op = vif.pwdata[2:0];
+        cmd_start = vif.cycle;
         command_start(vif.pwdata[2:0], vif.pwdata[15:8]);
       end
       if (!(vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1)) return;
       if (vif.paddr == RegCmd) begin
+        command_time();
         command(vif.pwdata[2:0], vif.pwdata[15:8], vif.pslverr);
         cmd_active = 0;
         return;
@@ -726,9 +768,18 @@ package akb_rc_tb_pkg;
       bit [383:0] cfg;
       int arg0, arg1, kind;
       int start_epoch = epoch;
+      bit checked = 0;
       actions_running = 1;
       forever begin
         kind = rc_env_next_action(data, cfg, arg0, arg1);
+
+        // registers once the first commits are in
+        if (!checked && !(kind == ActCmd && arg0 == OpCommit)) begin
+          checked = 1;
+          check_registers("start");
+          if (epoch != start_epoch) break;
+        end
+
         case (kind)
           ActReq: send_request(data);
           ActCmd: command(arg0, arg1, data, cfg);
@@ -743,19 +794,89 @@ package akb_rc_tb_pkg;
     // ----------------------------------------------------------------------
     // setup and checks
 
-    task check_identity();
-      logic [31:0] params = {9'h0, 7'(slices_in_flight), 7'h0, 9'(num_streams)};
-      apb.expect_read(RegId, 32'h414B_5243, '1, "ID");
-      apb.expect_read(RegVersion, 32'h0000_0100, '1, "VERSION");
-      apb.expect_read(RegParams, params, '1, "PARAMS");
+    // Reset values, before the first write
+    task check_reset_values();
+      apb.expect_read(RegCtrl, 32'h0, '1, "CTRL after reset");
+      apb.expect_read(RegIrqEn, 32'h0, '1, "IRQ_EN after reset");
+    endtask
 
-      // unmapped and unaligned addresses complete with an error
-      apb.access(12'h030, 0, '0);
-      if (!apb.slverr) rc_log::fail("read of the unmapped address 030 completed without pslverr");
-      apb.access(RegCtrl + 12'h2, 1, 32'h1);
-      if (!apb.slverr) rc_log::fail("write to the unaligned address 00A completed without pslverr");
+    // Register read-back with CTRL.ENABLE set and IRQ_EN at irq_enable. Bits
+    // that the register table leaves open are masked. A reset on the way ends
+    // the check, as it ends the actions.
+    task check_registers(string when);
+      logic [31:0] params = {9'h0, 7'(slices_in_flight), 7'h0, 9'(num_streams)};
+      logic [11:0] unmapped[5] = '{12'h028, 12'h03C, 12'h070, 12'h09C, 12'(4 * $urandom_range(12'h0A0 / 4, 12'hFFC / 4))};
+      int start_epoch = epoch;
+      int stream;
+      int committed[$];
+
+      // read-only values
+      apb.expect_read(RegId, 32'h414B_5243, '1, {when, ": ID"});
+      apb.expect_read(RegVersion, 32'h0000_0100, '1, {when, ": VERSION"});
+      apb.expect_read(RegParams, params, ParamsMask, {when, ": PARAMS"});
       apb.write(RegId, 32'h0);
-      apb.expect_read(RegId, 32'h414B_5243, '1, "ID after a write");
+      apb.write(RegParams, ~params);
+      apb.expect_read(RegId, 32'h414B_5243, '1, {when, ": ID after a write"});
+      apb.expect_read(RegParams, params, ParamsMask, {when, ": PARAMS after a write"});
+      if (epoch != start_epoch) return;
+
+      // CTRL keeps ENABLE alone
+      apb.expect_read(RegCtrl, 32'h1, '1, {when, ": CTRL"});
+      apb.write(RegCtrl, 32'hFFFF_FFFF);
+      apb.expect_read(RegCtrl, 32'h1, '1, {when, ": CTRL after writing every bit"});
+      apb.write(RegCtrl, 32'h0, 4'b0000);
+      apb.expect_read(RegCtrl, 32'h1, '1, {when, ": CTRL after a write without strobes"});
+      if (epoch != start_epoch) return;
+
+      // IRQ_EN keeps the 13 ERR bits
+      apb.expect_read(RegIrqEn, irq_enable, '1, {when, ": IRQ_EN"});
+      apb.write(RegIrqEn, 32'h8000_2000 | ErrMask | $urandom());
+      apb.expect_read(RegIrqEn, ErrMask, '1, {when, ": IRQ_EN after writing every ERR bit"});
+      apb.write(RegIrqEn, irq_enable | ($urandom() & ~ErrMask));
+      apb.expect_read(RegIrqEn, irq_enable, '1, {when, ": IRQ_EN after writing undefined bits"});
+      apb.write(RegIrqEn, ~irq_enable, 4'b0000);
+      apb.expect_read(RegIrqEn, irq_enable, '1, {when, ": IRQ_EN after a write without strobes"});
+      if (epoch != start_epoch) return;
+
+      // staging words, all strobes and then random ones, against the shadow
+      for (int i = 0; i < 12; i++) begin
+        apb.write(RegCfg0 + 12'(4 * i), $urandom());
+        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i], $sformatf("%s: CFG%0d", when, i));
+        if (epoch != start_epoch) return;
+      end
+      for (int i = 0; i < 12; i++) begin
+        apb.write(RegCfg0 + 12'(4 * i), $urandom(), i == 0 ? 4'b0000 : 4'($urandom()));
+        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i],
+                        $sformatf("%s: CFG%0d after a strobed write", when, i));
+        if (epoch != start_epoch) return;
+      end
+
+      // unmapped and unaligned addresses complete with an error and change nothing
+      foreach (unmapped[i]) apb.expect_error(unmapped[i], 0, '0, {when, ": read"});
+      apb.expect_error(unmapped[$urandom_range(4)], 1, $urandom(), {when, ": write"});
+      apb.expect_error(RegId + 12'h1, 0, '0, {when, ": unaligned read"});
+      apb.expect_error(RegCtrl + 12'h2, 1, 32'h0, {when, ": unaligned write"});
+      apb.expect_error(RegIrqEn + 12'h1, 1, ~irq_enable, {when, ": unaligned write"});
+      apb.expect_error(RegCfg0 + 12'h3, 1, ~mon.staging[0], {when, ": unaligned write"});
+      apb.expect_read(RegCtrl, 32'h1, '1, {when, ": CTRL after an unaligned write"});
+      apb.expect_read(RegIrqEn, irq_enable, '1, {when, ": IRQ_EN after an unaligned write"});
+      apb.expect_read(RegCfg0, mon.staging[0], CfgMasks[0], {when, ": CFG0 after an unaligned write"});
+      if (epoch != start_epoch) return;
+
+      // READ of a committed stream
+      foreach (mon.stream_gen[i]) if (i < num_streams && mon.stream_gen[i] != 0) committed.push_back(i);
+      if (committed.size() == 0) return;
+      stream = committed[$urandom_range(committed.size() - 1)];
+      apb.write(RegCmd, {16'h0, 8'(stream), 5'h0, 3'(OpRead)});
+      if (epoch != start_epoch) return;
+      apb.expect_read(RegCmd, {15'h0, 1'b0, 8'(stream), 5'h0, 3'(OpRead)}, 32'h0001_FF07, {when, ": CMD after a READ"});
+      apb.expect_read(RegCfgGen, 32'(mon.stream_gen[stream]), 32'h0000_FFFF,
+                      $sformatf("%s: CFG_GEN after a READ of stream %0d", when, stream));
+      for (int i = 0; i < 12; i++) begin
+        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i],
+                        $sformatf("%s: CFG%0d after a READ of stream %0d", when, i, stream));
+        if (epoch != start_epoch) return;
+      end
     endtask
 
     task setup_block();
@@ -785,6 +906,7 @@ package akb_rc_tb_pkg;
       expected = rc_model_err_bits() & ErrMask;
       if ((err & ErrMask) !== expected) rc_log::fail($sformatf("ERR reads %04x, expected %04x", err, expected));
       check_expected_errors(err);
+      check_act_count_slices();
       apb.read(RegErrFirst, first);
       if (first[31] !== (err != 0) || (first[31] && (first[3:0] == 0 || first[3:0] > 13 || !err[first[3:0]-1])))
         rc_log::fail($sformatf("ERR_FIRST reads %08x with ERR %04x", first, err));
@@ -801,6 +923,27 @@ package akb_rc_tb_pkg;
       if (status[1:0] !== 2'b11 || status[15:8] !== 0)
         rc_log::fail($sformatf("STATUS reads %08x after the test, expected idle and empty", status));
     endtask
+
+    // Slices whose activity ended early or late and whose QP beats all came
+    // out. The case can ask for every kind, with and without request error.
+    function void check_act_count_slices();
+      string kinds[2] = '{"slice without error", "error slice"};
+      string ends[2] = '{"early", "late"};
+      int counts[2][2];
+      int total = 0;
+      foreach (counts[error, late]) begin
+        counts[error][late] = rc_env_act_count_slices(error, late);
+        total += counts[error][late];
+      end
+      if (total != 0 || rc_env_param("expect.act_count_slices") != 0)
+        $display("TB ACT_COUNT slices: early %0d, late %0d, error slices early %0d, late %0d", counts[0][0],
+                 counts[0][1], counts[1][0], counts[1][1]);
+      if (rc_env_param("expect.act_count_slices") == 0) return;
+      foreach (counts[error, late])
+        if (counts[error][late] == 0)
+          rc_log::fail($sformatf("no %s whose activity ends %s had its QP beats compared", kinds[error],
+                                 ends[late]));
+    endfunction
 
     function void check_counter(int index, logic [31:0] value);
       if (value !== rc_model_counter(index))
@@ -878,13 +1021,13 @@ package akb_rc_tb_pkg;
     // tests
 
     task test_mix();
-      check_identity();
+      check_reset_values();
       setup_block();
       run_actions();
     endtask
 
     task test_reset_mid();
-      check_identity();
+      check_reset_values();
       setup_block();
       // A reset ends the running actions without clearing actions_running,
       // so the next pass starts a new run rather than waiting for the old one.
@@ -908,7 +1051,6 @@ package akb_rc_tb_pkg;
       // an access held from inside the reset
       assert_reset(4);
       release_and_enable();
-      check_identity();
       run_actions();
     endtask
 
@@ -916,7 +1058,7 @@ package akb_rc_tb_pkg;
       mon.measure = 1;
       gap_pct = 0;
       bp_pct = 0;
-      check_identity();
+      check_reset_values();
       setup_block();
       run_actions();
     endtask
@@ -952,6 +1094,8 @@ package akb_rc_tb_pkg;
         default: $fatal(1, "unknown test %s", opt.test);
       endcase
       check_end();
+      check_registers("end");
+      mon.cmd_time.print();
       print_targets();
       if (mon.measure) check_port_targets();
       $display("TB SUMMARY test=%s case=%s seed=%0d requests=%0d qps=%0d records=%0d reports=%0d errors=%0d", opt.test,
