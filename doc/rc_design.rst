@@ -43,7 +43,10 @@ Units
        ABANDON and FLUSH_ALL
    * - ``akb_rc_ctx``
      - The configuration and model tables with their port arbiter, and the
-       engine that runs plans and completions on one datapath
+       engine that runs plans and completions on one datapath: the job
+       sequencer (``akb_rc_ctx_engine``), the plan and completion steps
+       (``akb_rc_ctx_plan``, ``akb_rc_ctx_comp``), and the shared LOG2, EXP2,
+       multiplier and divider (``akb_rc_ctx_math``)
    * - ``akb_rc_bu``
      - Basic-unit partition, snapshots and decisions, the per-stream
        progress table, slice responses
@@ -95,6 +98,10 @@ Queues between the units
      - ``akb_rc_ctx`` to ``rpt_axis``
      - 2
      - ``rc_rpt_t``
+   * - QP queue
+     - ``akb_rc_aq`` to ``mbqp_axis``
+     - 2
+     - the QP beat and its ``tlast``
 
 The plan job and its answer go between ``akb_rc_req`` and ``akb_rc_ctx``
 directly, one at a time, and the snapshot request and answer between
@@ -143,7 +150,13 @@ tables is reset. Each unit that keeps state across pictures in a table also
 keeps per-stream flops that are reset: the engine compares a per-stream
 acknowledge toggle with the INIT toggle of the register block (a difference
 means the state is fresh), the AQ unit a valid flop per stored mean, and the
-feedback unit a valid flop per picture-sum word.
+feedback unit a valid flop per picture-sum word. The register block sees the
+engine's acknowledge and leaves a toggle alone while it is still waiting for
+it, because a second toggle (a first COMMIT and then INIT before any plan)
+would cancel the request. The model word holds the state of the three
+picture types, the offsets of I and B to P, the CPB and VBR state and the
+two in-flight slots in exactly 512 bits, two 256-bit macros; the engine
+refuses to elaborate if it grows past that.
 
 Ordering rules and how they hold
 --------------------------------
@@ -170,11 +183,14 @@ Timing plan
 
 The clock is 480 MHz (2.08 ns). LOG2 and EXP2 are a leading-one search, a
 shift and a 64-entry table, each given a register stage on both sides by its
-user. The engine has one pipelined multiplier and a sequential divider for
-``DIVR`` and the mean QP, whose quotients are short. Basic-unit decisions are
-a chain of registered steps. The in-flight queue is in flops, and the feedback
-unit registers the match of a record against all entries before it acts on
-it.
+user. The engine has one pipelined multiplier and a radix-4 sequential
+divider for ``DIVR`` and the mean QP, whose quotients are short. Basic-unit
+decisions are a chain of registered steps, and the snapshot they wait for
+is caught in one cycle and added up in the next. The in-flight queue is in
+flops, and the feedback unit registers the match of a record against all
+entries before it acts on it. The register block registers counter writes,
+and a two-entry queue keeps ``mbqp_axis_tready_i`` out of the AQ unit's
+stall.
 
 Budgets (measured figures are in the README):
 
@@ -184,10 +200,10 @@ Budgets (measured figures are in the README):
    * - Path
      - Budget
    * - plan, from job to answer, engine idle
-     - 40 cycles
+     - 40 cycles (32 by the engine's schedule)
    * - completion job
-     - 40 cycles
+     - 40 cycles (27)
    * - basic-unit decision, snapshot included
-     - 16 cycles
+     - 16 cycles (13 at most at the port in ``rc/target_latency``)
    * - slice QP after its request beat
-     - 128 cycles
+     - 128 cycles (41 in ``rc/target_latency``)
