@@ -155,3 +155,117 @@ Figures from `make test` (seed 1) unless another target is named.
   tests passed again on their failing seeds, but the whole regression was not
   repeated. The seed figures of the five target tests come from runs of those
   tests alone on seeds 1 to 10, after the regression.
+
+## Akebia-RC
+
+Akebia-RC is the rate-control and macroblock QP-modulation engine that sits
+beside Akebia-EC in each encoder pipeline. It keeps the rate state of up to
+`NUM_STREAMS` (default 256) interleaved streams, plans the base QP of every
+picture from a bit budget and a model of the coded picture buffer (CPB),
+corrects the QP inside the picture from the bits that come back, and gives
+every macroblock its QP from its activity and a region-of-interest offset. Its
+only tie to the encoder is the statistics record format of the encoder's
+`stat_axis`, which it takes as its feedback input. Top `akb_rc`, file list
+`rtl/akb_rc.f`.
+
+```
+ req_axis --> request unit --plan--> context engine (config, model) --> rpt_axis
+  sqp_axis <--|     |  in-flight queue      ^  completion jobs
+                    v        |              |
+ act_axis --> basic-unit control --> AQ --> mbqp_axis
+                  ^ snapshots    |  issue sums
+ stat_axis -----> feedback unit <-+
+ APB4 <--> registers (stream window, commands, errors, counters)
+```
+
+### Features
+
+- Constant QP, CBR with the stuffing it needs, and capped VBR per stream;
+  I, P and B pictures with IDR; luma bit depths 8 to 10.
+- Picture plans in the log2 domain in fixed point: target from the rate and
+  the CPB, macroblock share of the target, change limit, CPB bounds and QP
+  range in that order; one model per picture type, with I and B following
+  the P model.
+- Basic-unit correction from atomic snapshots of the returned bits, and
+  per-macroblock QP from activity and ROI.
+- Delayed and lost feedback: every decision reports the record position and
+  configuration generation it used, so a reference model replays it; lost,
+  aborted and stray records are retired by a fixed rule, and ABANDON and
+  FLUSH_ALL retire what is left.
+- APB4 registers with an indirect per-stream configuration window, commands,
+  sticky errors with the first error, an interrupt and counters
+  (`sw/akb_rc_regs.h`).
+
+### Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/rc_interface.rst` | Ports, records, registers, the rate model in fixed point, errors, reset, targets |
+| `doc/rc_design.rst` | Units, queues, stream tables and their arbiters, ordering rules, timing plan |
+| `doc/design_review.rst` | Review findings of the plan and the faults found later (section Akebia-RC) |
+| `dv/rc/README.rst` | Testbench, reference model, tests and how the rate figures are measured |
+
+### Checks
+
+`make ci` runs Akebia-RC's checks with the encoder's: `lint` (Verilator and
+slang at the default size, `rc_full`, and with one stream, `rc_one`), `elab`,
+`test` (the top-level tests `rc/NAME`, every output beat compared with the
+bit-exact C reference model, and the model's self-test), `formal` (the
+in-flight queue and the feedback unit's accounting) and `mutants` (the
+Akebia-RC rows of the table). Outside CI, `make synth-rc` synthesizes the
+block and `make rc-rate` runs the model alone for 600 pictures a stream.
+
+### Measured results
+
+Figures from `make test` (seed 1) unless another target is named. The rate
+figures come from the scenario cases `rc_cbr_rate`, `rc_vbr_rate` and
+`rc_cqp_exact` (four streams of 330 small pictures each, GOPs of 15 to 30,
+scene cuts), and from `make rc-rate`, which runs the reference model alone on
+`rc_rate` (eight streams of 600 pictures).
+
+| Target | Requirement | Measured | Test |
+| --- | --- | --- | --- |
+| Macroblock QPs inside a basic unit | one per cycle | no gap | `rc/target_flow`, `rc/target_latency` |
+| Basic-unit decision | at most 16 cycles | 13 cycles at most | `rc/target_latency` |
+| Slice QP after its request beat, engine idle | at most 128 cycles | 41 cycles | `rc/target_latency` |
+| Back-to-back slices of 64 macroblocks or more, not held by the two-picture rule | no gap | no gap | `rc/target_flow` |
+| Statistics records, pictures of 64 macroblocks or more | no stall | no stall | `rc/target_flow` |
+| COMMIT, INIT and READ | at most 16 cycles | 6 cycles at most | every `rc/` test |
+| CBR long-run rate | within 3% | 0.1% to 1.0% (0.6% and 1.7% in `make rc-rate`) | `rc/cbr_rate`, `make rc-rate` |
+| CBR one-second windows | within 15% | 16.3% to 30.9% (16.8% and 20.2% in `make rc-rate`), missed | `rc/cbr_rate`, `make rc-rate` |
+| CBR underflow, and overflow once stuffing is added | none | none | `rc/cbr_rate`, `make rc-rate` |
+| VBR long-run rate | within 5% | 1.8% to 3.1%, and 7.4% on one stream, missed (0.7% to 4.0% in `make rc-rate`) | `rc/vbr_rate`, `make rc-rate` |
+| VBR underflow at the peak rate | none | none | `rc/vbr_rate`, `make rc-rate` |
+| Constant QP | exact QPs | exact on every stream | `rc/cqp_exact` |
+| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +132.0 ps by the layout estimate, +47.9 ps by ideal clock; 72,548 cells, 30,580 um2 | `make synth-rc` |
+| In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
+| Feedback accounting: every record counted once, job order, done counts | proved | unbounded with 2 and 4 slices in flight | `make formal` |
+| Mutants | 12, each caught | 10 killed, M34 proved equivalent, M36 waived | `make mutants` |
+
+### Known issues
+
+- The one-second windows of CBR streams miss the 15% target (16.3% to
+  30.9% in `rc/cbr_rate`, 16.8% and 20.2% in `make rc-rate`), while the
+  long-run rates hold within 1.7% with no underflow. The worst windows hold
+  I pictures far over their targets after scene cuts. Two changes of the
+  specified algorithm were made against it (the basic-unit projection that
+  pays for macroblocks still in the encoder, and I and B models that follow
+  the P model, rows RL4 and RL5 of the review table), which took the worst
+  window of the model alone from 28.8% to 20.2%, and the miss stands.
+- One VBR stream of `rc/vbr_rate` runs 7.4% over its average rate against
+  5%. The model alone keeps all six VBR streams of `make rc-rate` within 4.0%.
+- The rate figures of the short RTL runs move by several points when the
+  timing of the traffic changes (for example 24.1% to 25.5% and 6.2% to 7.4%
+  after the register checks were added at the start of every test).
+- Akebia-RC is synthesized but not laid out: `make pnr` covers only the
+  encoder's units, no routed netlist of it is proved equal to its RTL, and no
+  gate-level simulation of it was run.
+- Line and branch coverage of Akebia-RC is not measured. Its tests build and
+  run under Verilator (`make rc-verilator`), outside CI.
+- Under Verilator, which starts every flop at zero, the block's assertions
+  are switched off until the testbench's first reset, because the
+  synchronized reset has no falling edge before it.
+- The system test that closes the loop through Akebia-EC itself, with
+  ffmpeg decoding its streams, is not built yet. The encoder's statistics
+  record format is tested only as the scenario generator writes it.
+- Only seed 1 of each test runs in CI.
