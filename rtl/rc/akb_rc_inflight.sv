@@ -101,17 +101,37 @@ module akb_rc_inflight
   `AKB_ASSERT(a_push_lands, push |=> entries_q[$past(tail)] == $past(push_i), clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
-  // a mark reaches every entry of its stream that was held when it came
-  for (genvar i = 0; i < DEPTH; i++) begin : g_mark_check
-    logic covered;
+  // A mark reaches every entry of its stream that was held when it came. The
+  // slots it must show in after the shift are kept in flops and checked a
+  // cycle later.
+  logic [DEPTH-1:0] mark_due_q;
+  logic [DEPTH-1:0] mark_due_d;
+  logic [DEPTH-1:0] abandoned_now;
 
-    assign covered = mark_valid_i && (CountW'(i) < count_q) &&
-        (mark_all_i || (entries_q[i].stream == mark_stream_i)) && !(pop_i && (i == 0));
-
-    /* verilator lint_off SYNCASYNCNET */
-    `AKB_ASSERT(a_mark_lands, covered |=> entries_q[i-32'($past(pop_i))].abandoned, clk_i, rst_ni)
-    /* verilator lint_on SYNCASYNCNET */
+  always_comb begin
+    mark_due_d = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (mark_valid_i && (CountW'(i) < count_q) &&
+          (mark_all_i || (entries_q[i].stream == mark_stream_i)) && !(pop_i && (i == 0))) begin
+        mark_due_d[pop_i?i-1 : i] = 1'b1;
+      end
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      abandoned_now[i] = entries_q[i].abandoned;
+    end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_due_q <= '0;
+    end else begin
+      mark_due_q <= mark_due_d;
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  `AKB_ASSERT(a_mark_lands, (mark_due_q & ~abandoned_now) == '0, clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
