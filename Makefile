@@ -159,7 +159,7 @@ ci:
 
 ci-summary:
 	@echo "CI summary"
-	$(call summary,$(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(FORMAL_CHECKS) coverage/signoff \
+	$(call summary,$(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(FORMAL_CHECKS) coverage/signoff coverage/rc \
 	  $(patsubst $(RESULTS)/%,%,$(sort $(wildcard $(RESULTS)/mutants/*))))
 
 # full-size synthesis at the slow corner

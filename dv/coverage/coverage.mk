@@ -25,12 +25,21 @@ COV_UNIT_SEED ?= 1
 COV_UNIT_CHECKS := $(addprefix cov-unit/,$(COV_UNITS))
 COV_TB_CHECKS := $(addprefix tb-vl/,$(TB_COVER_TESTS))
 
+# Akebia-RC. Its rc-vl runs are set up in dv/rc/rc.mk, which is included
+# after this file and so names them as the prerequisites of coverage/rc.
+COV_RC_BUILD := $(COV_BUILD)/rc
+COV_RC_EXCLUSIONS := dv/coverage/rc_exclusions
+
 .PHONY: coverage
 
-coverage: $(RESULTS)/coverage/signoff
+coverage: $(RESULTS)/coverage/signoff $(RESULTS)/coverage/rc
 	@sed -n '1,/^$$/p' $(COV_BUILD)/report.txt 2>/dev/null || true
 	@tail -n 1 $(COV_BUILD)/report.txt 2>/dev/null || true
-	$(call summary,coverage/signoff)
+	@echo "Akebia-RC"
+	@grep '^failed run' $(LOGS)/coverage/rc.log 2>/dev/null || true
+	@sed -n '1,/^$$/p' $(COV_RC_BUILD)/report.txt 2>/dev/null || true
+	@tail -n 1 $(COV_RC_BUILD)/report.txt 2>/dev/null || true
+	$(call summary,coverage/signoff coverage/rc)
 
 $(RESULTS)/cov-unit/%: FORCE
 	$(call check,cov-unit/$*,rm -rf $(COV_BUILD)/unit/$* && mkdir -p $(COV_BUILD)/unit/$* && \
@@ -58,3 +67,18 @@ $(RESULTS)/coverage/signoff: $(addprefix $(RESULTS)/,$(COV_TB_CHECKS) $(COV_UNIT
 	  done; \
 	  $(PYTHON) dv/coverage/coverage.py --root . --rtl $(RTL_F) --exclusions $(COV_EXCLUSIONS) \
 	    --report $(COV_BUILD)/report.txt $$data)
+
+# The same merge for Akebia-RC. The primitives of its file list are counted
+# by coverage/signoff, so only rtl/rc is measured here.
+$(RESULTS)/coverage/rc: FORCE
+	$(call check,coverage/rc,mkdir -p $(COV_RC_BUILD) && rm -f $(COV_RC_BUILD)/report.txt && \
+	  if [ -z "$(RC_VL_CHECKS)" ]; then echo "no Akebia-RC runs: dv/rc/rc.mk is missing or sets no RC_TESTS"; exit 1; fi; \
+	  data=''; for run in $(RC_VL_CHECKS); do \
+	    file=$(RC_VL_ROOT)/$${run#rc-vl/}/coverage.dat; \
+	    if [ "$$(cat $(RESULTS)/$$run 2>/dev/null)" = pass ]; then data="$$data $$file"; \
+	    elif [ -f $$file ]; then echo "failed run (points only): $$run"; \
+	      data="$$data --points-only $$file"; \
+	    else echo "failed run without coverage: $$run"; fi; \
+	  done; \
+	  $(PYTHON) dv/coverage/coverage.py --root . --rtl $(RC_F) --under rtl/rc --exclusions $(COV_RC_EXCLUSIONS) \
+	    --report $(COV_RC_BUILD)/report.txt $$data)

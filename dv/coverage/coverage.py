@@ -145,6 +145,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--root', default='.')
     parser.add_argument('--rtl', required=True, help='file list of the shipped RTL')
+    parser.add_argument('--under', help='count only the sources of the file list in this folder')
     parser.add_argument('--exclusions')
     parser.add_argument('--report', required=True)
     parser.add_argument('--points-only', action='append', default=[],
@@ -156,6 +157,11 @@ def main():
     if not args.data:
         fail('no coverage data')
     rtl = read_file_list(os.path.relpath(os.path.abspath(args.rtl), root))
+    if args.under:
+        folder = os.path.relpath(os.path.abspath(args.under), root)
+        rtl = {source for source in rtl if source.startswith(folder + os.sep)}
+        if not rtl:
+            fail('no source of %s in %s' % (args.rtl, args.under))
     excluded_lines, excluded_files, excluded_covers = read_exclusions(args.exclusions)
     points, info = read_points(args.data, root, args.points_only)
 

@@ -128,3 +128,34 @@ rc-verilator: $(RC_ARCHIVE)
 	$(RC_VL_DIR)/Vtb $(call verilator_run_opts,$(RC_SEED),$(RC_VL_DIR)/coverage.dat) \
 	  $(call rc_plusargs,$(RC_VL_TEST)) > $(RC_VL_DIR)/sim.log 2>&1; \
 	  status=$$?; cat $(RC_VL_DIR)/sim.log; test $$status = 0 && ! grep -q '%Error' $(RC_VL_DIR)/sim.log
+
+# Verilator runs for coverage/rc: every top-level test with the seed of CI. A
+# model is built for each set of build parameters that the cases ask for, by
+# the first run that needs it, and the other runs wait on its lock.
+RC_VL_TESTS := $(filter-out model_selftest,$(RC_TESTS))
+RC_VL_CHECKS := $(addprefix rc-vl/,$(RC_VL_TESTS))
+RC_VL_ROOT := $(abspath $(BUILD))/rc-vl
+RC_VL_MODELS := $(RC_VL_ROOT)/models
+rc_vl_model = $(RC_VL_MODELS)/$(or $(subst =,_,$(subst $() ,.,$(strip $(call rc_params,$1)))),default)
+
+# The models are dropped on every coverage run, so that none is built from
+# older sources.
+$(RC_VL_MODELS)/.fresh: $(RC_ARCHIVE) FORCE
+	rm -rf $(RC_VL_MODELS)
+	@mkdir -p $(RC_VL_MODELS)
+	@touch $@
+
+RC_VL_RUN = model=$(call rc_vl_model,$1) && \
+  flock $$model.lock sh -c "test -x $$model/Vtb || $(VERILATOR) $(VERILATOR_COV_FLAGS) $(VERILATOR_TOP_OPT) tb \
+    -Mdir $$model $(addprefix $(VERILATOR_PARAM_OPT),$(call rc_params,$1)) $(RC_SV_FILES) $(abspath $(RC_ARCHIVE)) \
+    -CFLAGS -O2 > $$model.build.log 2>&1 || { tail -20 $$model.build.log; exit 1; }" && \
+  rm -rf $2 && mkdir -p $2 && \
+  { nice $$model/Vtb $(call verilator_run_opts,$(RC_SEED),$2/coverage.dat) $(call rc_plusargs,$1) > $2/sim.log 2>&1; \
+    status=$$?; cat $2/sim.log; test $$status = 0 && ! grep -q '%Error' $2/sim.log && \
+    grep -q '^TB END test=$(RC_TEST_$1):' $2/sim.log; }
+
+$(RESULTS)/rc-vl/%: $(RC_VL_MODELS)/.fresh FORCE
+	$(call check,rc-vl/$*,$(call RC_VL_RUN,$*,$(RC_VL_ROOT)/$*))
+
+# runs merged by coverage/rc in dv/coverage/coverage.mk
+$(RESULTS)/coverage/rc: $(addprefix $(RESULTS)/,$(RC_VL_CHECKS))
