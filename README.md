@@ -211,8 +211,9 @@ only tie to the encoder is the statistics record format of the encoder's
 slang at the default size, `rc_full`, and with one stream, `rc_one`), `elab`,
 `test` (the top-level tests `rc/NAME`, every output beat compared with the
 bit-exact C reference model, and the model's self-test), `formal` (the
-in-flight queue and the feedback unit's accounting) and `mutants` (the
-Akebia-RC rows of the table). Outside CI, `make synth-rc` synthesizes the
+in-flight queue and the feedback unit's accounting), `coverage` (line and
+branch coverage of `rtl/rc` over the same tests under Verilator,
+`coverage/rc`) and `mutants` (the Akebia-RC rows of the table). Outside CI, `make synth-rc` synthesizes the
 block and `make rc-rate` runs the model alone for 600 pictures a stream.
 
 ### Measured results
@@ -240,6 +241,7 @@ scene cuts), and from `make rc-rate`, which runs the reference model alone on
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +132.0 ps by the layout estimate, +47.9 ps by ideal clock; 72,548 cells, 30,580 um2 | `make synth-rc` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts | proved | unbounded with 2 and 4 slices in flight | `make formal` |
+| Line and branch coverage of `rtl/rc` | 90% | 98.3% of lines, 96.2% of branches | `make coverage` |
 | Mutants | 12, each caught | 10 killed, M34 proved equivalent, M36 waived | `make mutants` |
 
 ### Known issues
@@ -260,8 +262,9 @@ scene cuts), and from `make rc-rate`, which runs the reference model alone on
 - Akebia-RC is synthesized but not laid out: `make pnr` covers only the
   encoder's units, no routed netlist of it is proved equal to its RTL, and no
   gate-level simulation of it was run.
-- Line and branch coverage of Akebia-RC is not measured. Its tests build and
-  run under Verilator (`make rc-verilator`), outside CI.
+- The coverage of `rtl/rc` leaves out the runs of `rc/cbr_rate` and
+  `rc/vbr_rate`, which end on their rate targets under Verilator too, before
+  their coverage is written. No line is excluded.
 - Under Verilator, which starts every flop at zero, the block's assertions
   are switched off until the testbench's first reset, because the
   synchronized reset has no falling edge before it.
