@@ -213,8 +213,9 @@ slang at the default size, `rc_full`, and with one stream, `rc_one`), `elab`,
 bit-exact C reference model, and the model's self-test), `formal` (the
 in-flight queue and the feedback unit's accounting), `coverage` (line and
 branch coverage of `rtl/rc` over the same tests under Verilator,
-`coverage/rc`) and `mutants` (the Akebia-RC rows of the table). Outside CI, `make synth-rc` synthesizes the
-block and `make rc-rate` runs the model alone for 600 pictures a stream.
+`coverage/rc`) and `mutants` (the Akebia-RC rows of the table). Outside CI,
+`make synth-rc` synthesizes the block and `make rc-rate` runs the model alone
+for 600 pictures a stream.
 
 ### Measured results
 
