@@ -902,6 +902,51 @@ the marks (and be marked) or after them (and not be marked), depending on
 whether its plan has run. Software that needs one outcome waits for the
 responses of its requests before it writes the command.
 
+Use with Akebia-EC
+------------------
+
+Akebia-EC's ``stat_axis`` connects straight to ``stat_axis`` here, and its
+statistics must be on (``CTRL.STAT_EN``) for every stream that the block
+controls. The encoder's stream tag of a slice is the stream number of its
+request, so a pipeline runs at most 256 streams, and a tag that no request
+uses gives stray records.
+
+The slice descriptor carries the slice QP of the response (its
+``slice_qp_delta`` is ``qp`` less the picture parameter set's initial QP).
+Each macroblock QP goes to the quantizer, and the macroblock record's
+``mb_qp_delta`` then follows the Recommendation. It is coded only for a
+macroblock with a nonzero coded block pattern or of type I_16x16, and it
+wraps, so any QP in range can follow any other. A skipped macroblock or one
+without residual keeps the QP of the macroblock before it. Its QP at the
+decoder can therefore differ from the one issued, while the block's QP sums
+and ``mean_qp`` count the issued QP.
+
+``extra_bits`` of a request is 8 times the bytes of the NAL units that the
+host sends with the picture outside its slices (parameter sets, SEI, access
+unit delimiter), start codes included. The block charges a picture
+``8 * bytes + extra_bits``, where ``bytes`` is the sum of the byte counts of
+its slice records, so the CPB it reports is the buffer of the stream that
+leaves the encoder.
+
+The encoder's errors reach the block as follows.
+
+- A slice whose descriptor the encoder rejects sends no packet and no
+  record. The block retires it as lost when the first record of a later
+  slice arrives, and its picture completes flagged ``lost`` and is charged
+  its target.
+- A slice that the encoder aborts sends the records of the macroblocks
+  before the error and a slice record with ``aborted`` set. Its picture
+  completes flagged ``aborted`` and is charged its bytes, which include the
+  aborted packet.
+- A reset of the encoder alone loses the records of every slice in it.
+  Software resets the block with it, or issues ABANDON for the streams
+  concerned (or FLUSH_ALL) once the requests sent before the reset have
+  their responses.
+
+The quantizer and mode decision between ``mbqp_axis`` and the encoder may
+hold any number of macroblocks, as long as they pass a slice on without
+waiting for the QP of a later slice (the integration rule above).
+
 Reset
 -----
 
