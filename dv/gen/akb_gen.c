@@ -426,16 +426,28 @@ static void pps_entries(const akb_stream *st, akb_entry_list *l)
   }
 }
 
-static void emit_parameter_sets(akb_gen *g, akb_stream *st, int index)
+void akb_gen_pack_parameter_sets(akb_gen *g, int index, akb_record *sps, akb_record *pps)
 {
+  const akb_stream *st = &g->streams[index];
   akb_entry_list l;
   memset(&l, 0, sizeof(l));
+  akb_record_init(sps, index);
   akb_sps_entries(st, &l);
-  akb_pack_ps(akb_new_record(g, index), st->tag, 7, 3, &l);
+  akb_pack_ps(sps, st->tag, 7, 3, &l);
   l.count = 0;
+  akb_record_init(pps, index);
   pps_entries(st, &l);
-  akb_pack_ps(akb_new_record(g, index), st->tag, 8, 3, &l);
+  akb_pack_ps(pps, st->tag, 8, 3, &l);
   free(l.items);
+}
+
+static void emit_parameter_sets(akb_gen *g, int index)
+{
+  akb_record sps;
+  akb_record pps;
+  akb_gen_pack_parameter_sets(g, index, &sps, &pps);
+  *akb_new_record(g, index) = sps;
+  *akb_new_record(g, index) = pps;
 }
 
 /* Reference lists, most useful first */
@@ -606,11 +618,12 @@ static void tail_entries(akb_gen *g, akb_slice *s)
   }
 }
 
-/* Pictures */
-static void gen_picture(akb_gen *g, akb_stream *st, int index, int pic_index)
+/* Pictures. The record path passes no plan: every slice is then packed,
+   given its error if one is due, and appended to the records. With a plan
+   the slices are kept there for the caller instead. */
+static void decide_picture(akb_gen *g, akb_stream *st, int index, int idr, int forced_kind, akb_picture *plan)
 {
   akb_case *c = &g->cfg;
-  int idr = pic_index == 0 || (c->idr_period && pic_index % c->idr_period == 0);
   int max_frame_num = 1 << st->log2_max_frame_num;
 
   if (idr) {
@@ -618,18 +631,20 @@ static void gen_picture(akb_gen *g, akb_stream *st, int index, int pic_index)
     st->pictures_since_idr = 0;
     st->frame_num_offset = 0;
     st->prev_frame_num = 0;
-    if (pic_index > 0 && akb_chance(g, 0.5))
-      emit_parameter_sets(g, st, index);
   }
 
   /* picture kind and reference marking */
   int kind = SLICE_I;
   if (!idr && st->dpb_count > 0) {
-    int wb = st->allow_b ? c->weight_b : 0;
-    int r = akb_rand_range(g, 0, c->weight_i + c->weight_p + wb - 1);
-    kind = r < c->weight_i ? SLICE_I : (r < c->weight_i + c->weight_p ? SLICE_P : SLICE_B);
-    if (kind == SLICE_B && !wb)
-      kind = SLICE_P;
+    if (forced_kind >= 0) {
+      kind = forced_kind == SLICE_B && !st->allow_b ? SLICE_P : forced_kind;
+    } else {
+      int wb = st->allow_b ? c->weight_b : 0;
+      int r = akb_rand_range(g, 0, c->weight_i + c->weight_p + wb - 1);
+      kind = r < c->weight_i ? SLICE_I : (r < c->weight_i + c->weight_p ? SLICE_P : SLICE_B);
+      if (kind == SLICE_B && !wb)
+        kind = SLICE_P;
+    }
   }
   int nal_ref_idc = akb_rand_range(g, 1, 3);
   if (!idr && st->prev_was_ref && akb_chance(g, c->nonref_rate))
@@ -687,15 +702,24 @@ static void gen_picture(akb_gen *g, akb_stream *st, int index, int pic_index)
   }
   int used[64];
   int used_count = 0;
+  if (plan) {
+    plan->idr = idr;
+    plan->kind = kind;
+    plan->nal_ref_idc = nal_ref_idc;
+    plan->poc = poc;
+    plan->slice_count = slice_count;
+    plan->slices = (akb_slice *)calloc((size_t)slice_count, sizeof(akb_slice));
+  }
 
   for (int si = 0; si < slice_count; si++) {
     akb_slice s;
     memset(&s, 0, sizeof(s));
     s.stream = st;
     s.kind = kind;
-    if (!same_type && kind != SLICE_I && akb_chance(g, 0.15))
+    /* a forced kind holds for every slice */
+    if (forced_kind < 0 && !same_type && kind != SLICE_I && akb_chance(g, 0.15))
       s.kind = SLICE_I;
-    if (!same_type && kind == SLICE_B && akb_chance(g, 0.15))
+    if (forced_kind < 0 && !same_type && kind == SLICE_B && akb_chance(g, 0.15))
       s.kind = SLICE_P;
     s.slice_type = s.kind + (same_type ? 5 : 0);
     s.idr = idr;
@@ -773,6 +797,10 @@ static void gen_picture(akb_gen *g, akb_stream *st, int index, int pic_index)
     akb_gen_slice_mbs(g, &s, state, frame, refs, ref_count);
     if (st->steer)
       akb_steer_slice(g, &s);
+    if (plan) {
+      plan->slices[si] = s;
+      continue;
+    }
 
     /* error injection before this slice */
     int *mb_index = (int *)calloc((size_t)s.mb_count + 1, sizeof(int));
@@ -827,6 +855,31 @@ static void gen_picture(akb_gen *g, akb_stream *st, int index, int pic_index)
   st->prev_was_ref = nal_ref_idc != 0;
   st->pictures_since_idr++;
   st->decode_index++;
+}
+
+static void gen_picture(akb_gen *g, akb_stream *st, int index, int pic_index)
+{
+  int idr = pic_index == 0 || (g->cfg.idr_period && pic_index % g->cfg.idr_period == 0);
+  if (idr && pic_index > 0 && akb_chance(g, 0.5))
+    emit_parameter_sets(g, index);
+  decide_picture(g, st, index, idr, -1, NULL);
+}
+
+void akb_gen_plan_picture(akb_gen *g, int index, int idr, int kind, akb_picture *pic)
+{
+  akb_stream *st = &g->streams[index];
+  memset(pic, 0, sizeof(*pic));
+  decide_picture(g, st, index, idr || st->decode_index == 0, kind, pic);
+}
+
+void akb_gen_free_picture(akb_picture *pic)
+{
+  for (int i = 0; i < pic->slice_count; i++) {
+    free(pic->slices[i].mbs);
+    free(pic->slices[i].tail.items);
+  }
+  free(pic->slices);
+  memset(pic, 0, sizeof(*pic));
 }
 
 /* Interleave the streams record by record, keeping each stream's order */
@@ -899,7 +952,7 @@ akb_gen *akb_gen_new(const char *case_path, uint32_t seed)
 
   /* each stream: parameter sets, then pictures in decoding order */
   for (int i = 0; i < g->stream_count; i++)
-    emit_parameter_sets(g, &g->streams[i], i);
+    emit_parameter_sets(g, i);
   for (int p = 0; p < g->cfg.pictures; p++)
     for (int i = 0; i < g->stream_count; i++)
       gen_picture(g, &g->streams[i], i, p);

@@ -150,7 +150,7 @@ static void set_signed(akb_beat *b, int lo, int width, int value)
   akb_bits_set(b, lo, width, (uint64_t)(int64_t)value & ((1ull << width) - 1));
 }
 
-void akb_pack_slice(akb_record *r, const akb_slice *s, int *mb_beat_index)
+void akb_pack_slice_head(akb_record *r, const akb_slice *s)
 {
   const akb_stream *st = s->stream;
   akb_beat *b0 = akb_record_add(r);
@@ -197,7 +197,11 @@ void akb_pack_slice(akb_record *r, const akb_slice *s, int *mb_beat_index)
   set_signed(b1, 64, 32, s->delta_poc[1]);
 
   pack_entries(r, &s->tail);
+}
 
+void akb_pack_slice(akb_record *r, const akb_slice *s, int *mb_beat_index)
+{
+  akb_pack_slice_head(r, s);
   for (int i = 0; i < s->mb_count; i++) {
     if (mb_beat_index)
       mb_beat_index[i] = r->count;

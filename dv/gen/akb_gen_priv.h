@@ -250,4 +250,30 @@ int akb_error_code(const char *name);
 void akb_make_error(akb_gen *g, int code, const akb_slice *s, const akb_record *legal,
                     const int *mb_beat_index);
 
+/* Incremental use by the system scenario. A generator made from a case with
+   no pictures keeps each stream's set-up and decoding state and decides one
+   picture at a time, without packing it. kind is SLICE_I, SLICE_P or
+   SLICE_B for every slice of the picture, or -1 to draw it as the record path
+   does. idr forces an IDR picture, and a stream's first picture is always
+   one. The picture is I when it is IDR or nothing is held for reference, and
+   P in place of B when the stream allows no B, so the caller takes the kind
+   from the plan. slice_qp of each slice is for the caller to set before
+   packing. */
+typedef struct {
+  int idr;
+  int kind;
+  int nal_ref_idc;
+  int poc;
+  int slice_count;
+  akb_slice *slices;
+} akb_picture;
+
+void akb_gen_plan_picture(akb_gen *g, int index, int idr, int kind, akb_picture *pic);
+void akb_gen_free_picture(akb_picture *pic);
+void akb_gen_pack_parameter_sets(akb_gen *g, int index, akb_record *sps, akb_record *pps);
+
+/* Descriptor and tail beats of a slice, without its macroblocks. The caller
+   packs those with akb_pack_mb and sets last on the final beat. */
+void akb_pack_slice_head(akb_record *r, const akb_slice *s);
+
 #endif
