@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Gate-level simulation of a synthesized netlist with Poppy
-# Usage: gate_sim.sh [--define NAME]... [--seed N] OUT_DIR NETLIST CELL_DIR TOP [FILE | -F LIST | +ARG]...
+# Usage: gate_sim.sh [--define NAME]... [--seed N] OUT_DIR NETLIST CELL_DIR TOP [FILE | -F LIST | -sv_lib LIB | +ARG]...
 set -euo pipefail
 
 defines=()
@@ -25,7 +25,7 @@ shift 4
 
 # netlist and cell models
 if [[ ! -s $netlist ]]; then
-  echo "gate-level simulation: netlist $netlist is missing or empty (run make synth first)" >&2
+  echo "gate-level simulation: netlist $netlist is missing or empty (run make synth or make synth-rc first)" >&2
   exit 1
 fi
 shopt -s nullglob
