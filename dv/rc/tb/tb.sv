@@ -41,10 +41,16 @@ module tb #(
   initial ports.cycle = 0;
   always @(posedge clk) ports.cycle <= ports.cycle + 1;
 
+  // A synthesized netlist has no parameters left. It is built at the
+  // default size, so only cases with the default build parameters can run.
+`ifdef AKB_GATE
+  akb_rc dut (
+`else
   akb_rc #(
     .NUM_STREAMS     (NUM_STREAMS),
     .SLICES_IN_FLIGHT(SLICES_IN_FLIGHT)
   ) dut (
+`endif
     .clk_i             (clk),
     .rst_ni            (ports.rst_n),
     .req_axis_tdata_i  (ports.req_tdata),
