@@ -931,9 +931,14 @@ leaves the encoder.
 The encoder's errors reach the block as follows.
 
 - A slice whose descriptor the encoder rejects sends no packet and no
-  record. The block retires it as lost when the first record of a later
-  slice arrives, and its picture completes flagged ``lost`` and is charged
-  its target.
+  record. The block retires it as lost when a record of a later slice
+  arrives that does not fit it, and its picture completes flagged ``lost``
+  and is charged its target. Note that a record is matched by its stream and
+  macroblock address alone. When the next slice that sends records belongs
+  to the same stream and starts inside the lost slice's range (a picture of
+  one slice followed at once by the next picture of its stream), the lost
+  slice takes that slice's records, and the later slice is retired as lost
+  in its place.
 - A slice that the encoder aborts sends the records of the macroblocks
   before the error and a slice record with ``aborted`` set. Its picture
   completes flagged ``aborted`` and is charged its bytes, which include the
