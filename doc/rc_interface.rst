@@ -631,9 +631,15 @@ its issue sums::
         Lobs  = LOG2(mb_bits) + ((alpha * ql) >> 8)
         Lb    = BASE(t)
         if slot pic_act_valid and Av[t]: Lb = Lb + ((act_weight * (pic_act - A[t])) >> 8)
-        L[t]  = Lv[t] ? Lb + ((smooth * (Lobs - Lb)) >> 8) : Lobs; Lv[t] = 1
+        L[t]  = Lv[t] ? Lb + ((smooth * clamp(Lobs - Lb, -256, 256)) >> 8) : Lobs; Lv[t] = 1
         if slot pic_act_valid: A[t] = pic_act; Av[t] = 1
         if t is I or B and Lv[P]: D[t] = sat16(L[t] - L[P]); Dv[t] = 1
+
+One update moves the model by at most one octave (256) before the smoothing
+weight. A picture whose macroblocks were nearly all skipped costs far fewer
+bits than its QP predicts, and without the limit it would pull the model down
+so far that the next pictures of the type overshoot their targets several
+times over.
 
 ``mean_qp`` in the report is ``meanq`` when ``mbs > 0`` and 0 otherwise. An
 underflow sets ERR CPB_UNDERFLOW and counts in CNT_UNDERFLOWS; a completion

@@ -3,9 +3,9 @@
 // The engine steps this datapath through a completion job, one step a cycle.
 // We size the picture, settle the buffer and the VBR debt with it, take the
 // mean QP from the divider and fold the observed complexity into the type
-// model with the smoothing weight, then take an I or B complexity's new offset
-// to the P model. A lost, invalid or aborted picture moves the buffer but
-// leaves the type model alone.
+// model with the smoothing weight, one octave at most, then take an I or B
+// complexity's new offset to the P model. A lost, invalid or aborted picture
+// moves the buffer but leaves the type model alone.
 module akb_rc_ctx_comp
   import akb_rc_pkg::*;
   import akb_rc_ctx_pkg::*;
@@ -74,14 +74,17 @@ module akb_rc_ctx_comp
   localparam step_t CompMean = 5'd11;
   localparam step_t CompSlope = 5'd14;
   localparam step_t CompObserve = 5'd17;
-  localparam step_t CompSmooth = 5'd18;
-  localparam step_t CompModel = 5'd21;
-  localparam step_t CompOffset = 5'd22;
+  localparam step_t CompLimit = 5'd18;
+  localparam step_t CompSmooth = 5'd19;
+  localparam step_t CompModel = 5'd22;
+  localparam step_t CompOffset = 5'd23;
 
   // fixed-point constants
   localparam logic [MulAW-1:0] QpToLog = MulAW'(683);
   localparam logic signed [MeanW-1:0] MeanBias = MeanW'(3072);
   localparam logic signed [MeanW-1:0] SlopeBias = MeanW'(4096);
+  localparam int unsigned StepLimitW = 10;
+  localparam logic signed [StepLimitW-1:0] StepLimit = StepLimitW'(256);
 
   logic [31:0] refill_bits;
   log_t p_complexity;
@@ -109,10 +112,13 @@ module akb_rc_ctx_comp
   long_log_t base_q;
   logic signed [MeanQpW-1:0] mean_q;
   long_log_t observed_q;
+  long_log_t model_step;
+  logic signed [StepLimitW-1:0] model_step_q;
   log_t complexity_new_q;
   logic signed [OffsetW-1:0] offset_new_q;
 
   assign refill_bits  = cbr_i ? cfg_i.rate_bits : cfg_i.peak_bits;
+  assign model_step   = observed_q - base_q;
   assign p_complexity = model_i.types[type_index(PIC_P)].complexity;
 
   // shared unit operands
@@ -140,7 +146,7 @@ module akb_rc_ctx_comp
         CompSmooth: begin
           math_o.mul_valid = 1'b1;
           math_o.mul_a = MulAW'(cfg_i.smooth);
-          math_o.mul_b = MulBW'(observed_q - base_q);
+          math_o.mul_b = MulBW'(model_step_q);
         end
         default: ;
       endcase
@@ -192,6 +198,15 @@ module akb_rc_ctx_comp
         end
         CompMean: mean_q <= MeanQpW'($signed({1'b0, quotient_i}) - MeanBias);
         CompObserve: observed_q <= long_log_t'(log_mb_q) + long_log_t'(product_i >>> 8);
+        CompLimit: begin
+          if (model_step > long_log_t'(StepLimit)) begin
+            model_step_q <= StepLimit;
+          end else if (model_step < -long_log_t'(StepLimit)) begin
+            model_step_q <= -StepLimit;
+          end else begin
+            model_step_q <= StepLimitW'(model_step);
+          end
+        end
         CompModel: begin
           complexity_new_q <= type_model_i.complexity_valid ?
               sat_log(base_q + long_log_t'(product_i >>> 8)) : sat_log(observed_q);

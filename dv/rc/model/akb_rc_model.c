@@ -1238,7 +1238,10 @@ static int apply_job(picture *p)
         state.NMv[t] = 1;
         if (act_valid && state.Av[t])
             base += asr(c->act_weight * ((int64_t)pic_act - state.A[t]), 8);
-        state.L[t] = sat_signed(state.Lv[t] ? base + asr(c->smooth * (observed - base), 8) : observed, 20);
+        /* one octave at most, so a picture with almost no macroblock bits cannot
+           pull the model far down */
+        int64_t step = observed - base < -256 ? -256 : (observed - base > 256 ? 256 : observed - base);
+        state.L[t] = sat_signed(state.Lv[t] ? base + asr(c->smooth * step, 8) : observed, 20);
         state.Lv[t] = 1;
         if (act_valid) {
             state.A[t] = pic_act;
