@@ -43,6 +43,9 @@ include $(wildcard $(TB_MK) dv/unit/*/*.mk)
 include formal/formal.mk dv/coverage/coverage.mk
 include $(wildcard dv/rc/rc.mk)
 
+# Akebia-RC driving Akebia-EC, with the encoder's statistics closing the loop
+include dv/sys/sys.mk
+
 # targets outside CI: layout, gate-level simulation and the seed regression
 include $(wildcard syn/pnr/pnr.mk syn/gate.mk dv/regress.mk)
 
@@ -134,10 +137,10 @@ RC_CHECKS := $(if $(RC_TESTS),$(addprefix rc/,$(RC_TESTS)),rc/none)
 $(RESULTS)/rc/none: FORCE
 	$(call check,rc/none,echo "no Akebia-RC tests: dv/rc/rc.mk is missing or sets no RC_TESTS"; false)
 
-TEST_CHECKS := $(UNIT_CHECKS) $(TB_CHECKS) $(FFMPEG_CHECKS) $(RC_CHECKS)
+TEST_CHECKS := $(UNIT_CHECKS) $(TB_CHECKS) $(FFMPEG_CHECKS) $(RC_CHECKS) $(SYS_CHECKS)
 
 test: $(addprefix $(RESULTS)/,$(TEST_CHECKS))
-	@cat $(patsubst %,$(LOGS)/%.log,$(TB_CHECKS) $(RC_CHECKS)) 2>/dev/null | grep '^TARGET' || true
+	@cat $(patsubst %,$(LOGS)/%.log,$(TB_CHECKS) $(RC_CHECKS) $(SYS_SIM_CHECKS)) 2>/dev/null | grep '^TARGET' || true
 	$(call summary,$(TEST_CHECKS))
 
 # mutants, each run against the check named in its row; under ci the
