@@ -117,10 +117,12 @@ module akb_rc_bu
   logic snap_pending_q;
   logic snap_wait_q;
   logic snap_have_q;
+  logic snap_settled_q;
   logic snap_answer;
   logic [BitsW-1:0] snap_bits_q;
   logic [PosW-1:0] snap_pos_q;
   logic signed [MbW:0] rem_signed;
+  mb_count_t snap_mbs_q;
   mb_count_t rem_q;
   logic signed [DiffW-1:0] diff_q;
   logic signed [DeltaW-1:0] delta_q;
@@ -321,13 +323,16 @@ module akb_rc_bu
       snap_pending_q <= 1'b0;
       snap_wait_q    <= 1'b0;
       snap_have_q    <= 1'b0;
+      snap_settled_q <= 1'b0;
       step_q         <= '0;
     end else begin
+      snap_settled_q <= snap_have_q;
       if (state_q == ST_START && prog_q.mbs_done != '0) begin
         snap_pending_q <= 1'b1;
         snap_have_q    <= 1'b0;
+        snap_settled_q <= 1'b0;
         step_q         <= '0;
-      end else if (state_q == ST_DECIDE && (step_q != 4'(SnapStep) || snap_have_q)) begin
+      end else if (state_q == ST_DECIDE && (step_q != 4'(SnapStep) || snap_settled_q)) begin
         step_q <= step_q + 4'd1;
       end
 
@@ -345,17 +350,20 @@ module akb_rc_bu
   // The answer may come in the cycle the request is taken.
   assign snap_answer = snap_rvalid_i && (snap_wait_q || (snap_pending_q && snap_ready_i));
 
+  // The snapshot comes from the feedback unit through a long path, so the
+  // remaining count is taken a cycle after it and the decision waits for it.
   always_ff @(posedge clk_i) begin
     if (snap_answer) begin
       snap_bits_q <= snap_i.bits;
       snap_pos_q  <= snap_i.position;
-      rem_q       <= (rem_signed < 1) ? MbW'(1) : MbW'(rem_signed);
+      snap_mbs_q  <= snap_i.mbs;
     end
+    rem_q <= (rem_signed < 1) ? MbW'(1) : MbW'(rem_signed);
   end
 
   // decision steps
   // Every macroblock whose record has not come back is still to be paid for.
-  assign rem_signed = $signed({1'b0, prog_q.pic_mbs}) - $signed({1'b0, snap_i.mbs});
+  assign rem_signed = $signed({1'b0, prog_q.pic_mbs}) - $signed({1'b0, snap_mbs_q});
   assign rate_mode  = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
 
   akb_rc_log2 #(
