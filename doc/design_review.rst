@@ -278,9 +278,9 @@ top-level tests of ``make test`` (``rc/NAME``, see ``dv/rc/README.rst``).
        bits and the type's smoothed non-macroblock bits.
      - ``rc/vbr_extra_bits``
 
-Five faults of Akebia-RC were found after its RTL ran at the top level. RL4
-and RL5 changed the specified algorithm, and were worked through in the same
-way before the change went in.
+Seven faults of Akebia-RC were found after its RTL ran, RL6 and RL7 in the
+system test with Akebia-EC. RL4 to RL6 changed the specified algorithm, and
+were worked through in the same way before the change went in.
 
 .. list-table::
    :header-rows: 1
@@ -333,3 +333,30 @@ way before the change went in.
      - I and B complexities follow the P model at the offset they had to it
        at their own last update.
      - ``rc/cbr_rate``, ``rc/vbr_rate``, ``make rc-rate``
+   * - RL6
+     - CBR and VBR streams through Akebia-EC in which one P or B slice in
+       twenty has every macroblock skipped: the skipped picture's few bits
+       pulled the type model down by several octaves, the next pictures
+       overshot, and a CBR stream underflowed its CPB (one-second windows off
+       by up to 27.5%, VBR 10.6% over its rate, in the model-only run of the
+       system cases).
+     - high
+     - One model update moves the complexity by one octave at most before
+       the smoothing weight. The same runs then keep windows within 12.6%
+       and VBR within 1.4% on seeds 1 to 3. The worst windows of the
+       engine's own model-only run (``make rc-rate``, seeds 1 to 3) move by
+       4.1 points at most.
+     - ``sys/rate_cavlc``, ``sys/rate_cabac``
+   * - RL7
+     - The encoder rejects the descriptor of a picture's only slice, and the
+       next slice in request order is the first slice of the stream's next
+       picture: its records carry addresses inside the lost slice's range, so
+       the lost slice takes them, and the next picture is retired as lost in
+       its place.
+     - low
+     - None. The encoder's records carry no slice identity, so the matching
+       cannot tell the two slices apart. Every other stream stays exact, and
+       the case is described in the specification (section Use with
+       Akebia-EC).
+     - ``sys/errors`` places rejected descriptors where they do not meet
+       this case
