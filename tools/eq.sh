@@ -12,6 +12,7 @@ macro_list=$6
 libs=$7
 shift 7
 budget=${EQ_BUDGET_S:-3600}
+threads=${EQ_THREADS:-${PNR_CORES:-3}}
 
 # eqcheck refuses links and inputs in its working folder, so it runs in the
 # real folder with copies of its inputs one level below.
@@ -62,6 +63,7 @@ coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
 budget_wall_s: $budget
+threads: $threads
 report_json: report.json
 log_file: eq.log
 JOB
