@@ -1,4 +1,4 @@
-# Akebia-EC unit layout in ASAP7
+# Unit layout of Akebia-EC and Akebia-RC in ASAP7
 # DESIGN_NAME, SYNTH_NETLIST_FILES and NUM_CORES come with each unit's run.
 
 export PLATFORM = asap7
@@ -11,12 +11,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros of the RAM wrapper. Their Liberty files have one corner, which
-# serves both.
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+# RAM macros of the RAM wrapper in both blocks. Their Liberty files have one
+# corner, which serves both.
+RAM_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach ram,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(ram).lef)
+export ADDITIONAL_LIBS = $(foreach ram,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

@@ -1,4 +1,4 @@
-# Akebia-EC unit constraints for synthesis and layout (ASAP7, times in ps)
+# Unit constraints of both blocks for synthesis and layout (ASAP7, times in ps)
 
 set clock_period 2083
 

@@ -32,6 +32,36 @@ foreach net [$block getNets] {
   }
 }
 
+# Worst path of one check at one corner as "slack levels start end". Levels
+# count the cells after the launching register or input port, buffers
+# included.
+proc worst_path {delay corner} {
+  set path_end [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
+  if {$path_end eq ""} {
+    error "no $delay path at corner $corner"
+  }
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+
+  # The pins run from the end back to the start, which is a port, a
+  # register's output or its clock pin, and past a clock pin they follow the
+  # clock tree.
+  set levels 0
+  foreach pin [[$path_end path] pins] {
+    if {$pin eq $start} {
+      break
+    }
+    if {[get_property $pin direction] eq "output"} {
+      incr levels
+    }
+  }
+  if {![sta::Pin_is_top_level_port $start] && [get_property $start direction] ne "output"} {
+    incr levels -1
+  }
+  return [format "%.1f %d %s %s" [expr {[$path_end slack] * 1e12}] $levels \
+    [get_full_name $start] [get_full_name $end]]
+}
+
 set report [open [file join $::env(REPORTS_DIR) 6_unit.rpt] w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "cells $cells"
@@ -41,6 +71,8 @@ foreach corner $::env(CORNERS) {
   puts $report [format "setup_tns_%s %.1f" $corner [total_negative_slack -max -corner $corner]]
   puts $report [format "hold_wns_%s %.1f" $corner [worst_slack -min -corner $corner]]
   puts $report [format "hold_tns_%s %.1f" $corner [total_negative_slack -min -corner $corner]]
+  puts $report "setup_path_$corner [worst_path max $corner]"
+  puts $report "hold_path_$corner [worst_path min $corner]"
 }
 puts $report "unrouted_nets $unrouted"
 close $report
