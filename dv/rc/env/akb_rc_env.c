@@ -7,7 +7,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "../model/akb_rc_tables.h"
+#include "akb_rc_figures.h"
 
 #ifndef M_PI
 #define M_PI 3.14159265358979323846
@@ -20,7 +20,6 @@
 #define STRAY_STREAM 255
 
 enum { LOSS_NONE, LOSS_RECORDS, LOSS_SLICE_RECORD, LOSS_ABORT, LOSS_MBCOUNT };
-enum { MODE_CQP = 0, MODE_CBR = 1, MODE_VBR = 2 };
 enum { PIC_I = 0, PIC_P = 1, PIC_B = 2 };
 enum { GOP_IPPP, GOP_IBBP, GOP_INTRA };
 
@@ -175,64 +174,11 @@ static int load_case(const char *path)
 }
 
 /* ---------------------------------------------------------------------- */
-/* fixed-point helpers of the rate model */
-
-static int rc_log2(uint64_t x)
-{
-    int p = 0;
-    unsigned idx;
-    if (x == 0) x = 1;
-    while ((x >> p) > 1) p++;
-    idx = p >= 6 ? (unsigned)(x >> (p - 6)) & 63 : (unsigned)(x << (6 - p)) & 63;
-    return 256 * p + (int)akb_rc_log2_table[idx];
-}
+/* helpers */
 
 static int clampi(int x, int lo, int hi)
 {
     return x < lo ? lo : x > hi ? hi : x;
-}
-
-/* ---------------------------------------------------------------------- */
-/* stream configuration */
-
-typedef struct {
-    int enable, mode, bit_depth, bu_step, bu_tol, bu_size;
-    uint32_t rate_bits, peak_bits, cpb_size, cpb_init;
-    int tmin, max_dqp;
-    int ratio[3];
-    int alpha, smooth, act_weight, gain, aq_strength, aq_limit, vbr_decay;
-    int qp_min[3], qp_max[3], qp_const[3], qp_init[3];
-} rc_cfg;
-
-static void cfg_pack(const rc_cfg *c, uint32_t *w)
-{
-    w[0] = (uint32_t)(c->enable & 1) | (uint32_t)(c->mode & 3) << 1 | (uint32_t)(c->bit_depth & 3) << 3 |
-           (uint32_t)(c->bu_step & 7) << 5 | (uint32_t)(c->bu_tol & 255) << 8 | (uint32_t)(c->bu_size & 0xFFFF) << 16;
-    w[1] = c->rate_bits;
-    w[2] = c->peak_bits;
-    w[3] = c->cpb_size;
-    w[4] = c->cpb_init;
-    w[5] = (uint32_t)(c->tmin & 0xFFFFFF) | (uint32_t)(c->max_dqp & 63) << 24;
-    w[6] = (uint32_t)(c->ratio[0] & 0xFFF) | (uint32_t)(c->ratio[1] & 0xFFF) << 12;
-    w[7] = (uint32_t)(c->ratio[2] & 0xFFF) | (uint32_t)(c->alpha & 0x3FF) << 12 | (uint32_t)(c->smooth & 0x1FF) << 22;
-    w[8] = (uint32_t)(c->act_weight & 0x1FF) | (uint32_t)(c->gain & 0x1FF) << 9 | (uint32_t)(c->aq_strength & 63) << 18 |
-           (uint32_t)(c->aq_limit & 15) << 24 | (uint32_t)(c->vbr_decay & 15) << 28;
-    for (int t = 0; t < 3; t++)
-        w[9 + t] = (uint32_t)(c->qp_min[t] & 127) | (uint32_t)(c->qp_max[t] & 127) << 8 |
-                   (uint32_t)(c->qp_const[t] & 127) << 16 | (uint32_t)(c->qp_init[t] & 127) << 24;
-}
-
-static int qp_offset(int bit_depth)
-{
-    return bit_depth == 0 ? 0 : bit_depth == 1 ? 6 : 12;
-}
-
-static int cfg_clip(const rc_cfg *c, int t, int q)
-{
-    int lo = c->qp_min[t] > -qp_offset(c->bit_depth) ? c->qp_min[t] : -qp_offset(c->bit_depth);
-    int hi = c->qp_max[t] < 51 ? c->qp_max[t] : 51;
-    if (hi < lo) hi = lo;
-    return clampi(q, lo, hi);
 }
 
 /* ---------------------------------------------------------------------- */
@@ -406,7 +352,7 @@ static void draw_cfg(rc_stream *st, rc_cfg *c)
     if (case_pick("modes", "cqp cbr vbr", word, sizeof word))
         c->mode = strcmp(word, "cqp") == 0 ? MODE_CQP : strcmp(word, "vbr") == 0 ? MODE_VBR : MODE_CBR;
     c->bit_depth = case_draw("bit_depth", 0, 0);
-    qd = qp_offset(c->bit_depth);
+    qd = rc_qp_offset(c->bit_depth);
     c->bu_size = 0;
     if (case_pick("bu_size", "0 row", word, sizeof word))
         c->bu_size = strcmp(word, "row") == 0 ? st->width : atoi(word);
@@ -485,7 +431,7 @@ static uint32_t make_act(double level, int roi_rate, int bit_depth)
     int mode = 0, roi = 0;
     if (rng_pct(roi_rate)) {
         mode = rng_range(1, 3);
-        roi = mode == 2 ? rng_range(-qp_offset(bit_depth) - 2, 53) : rng_range(-8, 8);
+        roi = mode == 2 ? rng_range(-rc_qp_offset(bit_depth) - 2, 53) : rng_range(-8, 8);
     }
     if (rng_pct(2)) activity = rng_pct(50) ? 0 : 65535;
     return (uint32_t)activity | (uint32_t)mode << 16 | (uint32_t)(roi & 127) << 18;
@@ -598,7 +544,7 @@ static void push_slice_request(rc_stream *st)
         s->act[k] = k < count ? st->act[first + k] : make_act(rng_gauss(), 0, 0);
     for (int k = 0; k < count; k++) s->cplx[k] = st->mb_cplx[first + k];
     if (st->cfg.mode == MODE_CQP && st->cfg.aq_strength == 0)
-        s->exact_qp = cfg_clip(&st->cfg, st->pic_type, st->cfg.qp_const[st->pic_type]);
+        s->exact_qp = rc_cfg_clip(&st->cfg, st->pic_type, st->cfg.qp_const[st->pic_type]);
     pack_req(s->req, st->id, st->pic_type, st->idr, i == 0, i == st->slices - 1, st->pic_act_valid, st->pic_act,
              st->pic_mbs, st->width, first, count, st->extra_bits);
 
@@ -669,7 +615,7 @@ static void push_error_request(const char *name)
 static void push_commit(const rc_cfg *c, int stream)
 {
     rc_action *a = action_push(RC_ACT_CMD, RC_OP_COMMIT, stream);
-    cfg_pack(c, a->cfg);
+    rc_cfg_pack(c, a->cfg);
 }
 
 static void push_refused_command(void)
@@ -804,7 +750,7 @@ static void plan_actions(void)
         }
         if (rng_permille(case_int("read_rate", 0))) {
             rc_action *a = action_push(RC_ACT_CMD, RC_OP_READ, st->id);
-            cfg_pack(&st->cfg, a->cfg);
+            rc_cfg_pack(&st->cfg, a->cfg);
             a->data[1] = (uint32_t)st->gen;
         }
         if (case_int("idle_between", 0)) action_push(RC_ACT_WAIT, RC_WAIT_ALL, 0);
@@ -1194,126 +1140,29 @@ const char *rc_env_state(void)
 static char targets[MAX_TARGETS][128];
 static int target_count = -1;
 
-static void target(const char *name, int stream, double value, double limit, int pass)
+static void add_target(const char *line)
 {
-    if (target_count >= MAX_TARGETS) return;
-    snprintf(targets[target_count++], sizeof targets[0], "TARGET %s.s%d %.2f %.2f %s", name, stream, value, limit,
-             pass ? "pass" : "fail");
-}
-
-/* mean size, target and QP of each picture type, to judge the plans */
-static void type_figures(rc_stream *st)
-{
-    static const char type_names[] = "IPB";
-    double bits[3] = {0}, target_sum[3] = {0}, qp[3] = {0};
-    int count[3] = {0}, length = 0;
-    char *line = targets[target_count];
-
-    for (int i = 0; i < st->log_count; i++) {
-        const rc_pic_report *r = &st->log[i];
-        if (r->pic_type > 2) continue;
-        bits[r->pic_type] += r->pic_bits;
-        target_sum[r->pic_type] += r->target;
-        qp[r->pic_type] += r->mean_qp / 256.0;
-        count[r->pic_type]++;
-    }
-    length = snprintf(line, sizeof targets[0], "RATE s%d %s rate %u", st->id, st->first_cfg.mode == MODE_CBR ? "cbr" : "vbr",
-                      st->first_cfg.rate_bits);
-    for (int t = 0; t < 3 && length < (int)sizeof targets[0]; t++)
-        if (count[t] != 0)
-            length += snprintf(line + length, sizeof targets[0] - length, ", %c %d %.0f/%.0f qp %.1f",
-                               type_names[t], count[t], bits[t] / count[t], target_sum[t] / count[t], qp[t] / count[t]);
-    target_count++;
-}
-
-/* sizes by picture type and the CPB swing over pictures first..last */
-static void window_figures(rc_stream *st, int first, int last, double error_pct)
-{
-    static const char type_names[] = "IPB";
-    double bits[3] = {0}, target_sum[3] = {0};
-    int count[3] = {0}, length;
-    int64_t low = INT64_MAX, high = INT64_MIN;
-    char *line = targets[target_count];
-
-    for (int i = first; i <= last; i++) {
-        const rc_pic_report *r = &st->log[i];
-        if (r->cpb < low) low = r->cpb;
-        if (r->cpb > high) high = r->cpb;
-        if (r->pic_type > 2) continue;
-        bits[r->pic_type] += (double)r->pic_bits + r->stuffing;
-        target_sum[r->pic_type] += r->target;
-        count[r->pic_type]++;
-    }
-    length = snprintf(line, sizeof targets[0], "WINDOW s%d pictures %d..%d %+.1f%%", st->id, first, last, error_pct);
-    for (int t = 0; t < 3 && length < (int)sizeof targets[0]; t++)
-        if (count[t] != 0)
-            length += snprintf(line + length, sizeof targets[0] - length, ", %c %d %.0f/%.0f", type_names[t], count[t],
-                               bits[t] / count[t], target_sum[t] / count[t]);
-    if (length < (int)sizeof targets[0])
-        snprintf(line + length, sizeof targets[0] - length, ", cpb %lld..%lld of %u", (long long)low, (long long)high,
-                 st->first_cfg.cpb_size);
-    target_count++;
+    if (target_count < MAX_TARGETS) snprintf(targets[target_count++], sizeof targets[0], "%s", line);
 }
 
 static void stream_figures(rc_stream *st, int min_pictures)
 {
-    const rc_cfg *c = &st->first_cfg;
     int n = st->log_count;
-    double total = 0, rate = c->rate_bits;
-    double worst_window = 0, worst_signed = 0;
-    int worst_first = 0;
-    int64_t cpb = c->cpb_init, peak_cpb = c->cpb_init;
-    int under = 0, over = 0, mismatch = 0, peak_under = 0;
+    rc_picture_figure *pictures;
 
-    if (st->dirty || n < min_pictures || c->mode == MODE_CQP) return;
-    if (target_count < MAX_TARGETS) type_figures(st);
+    if (st->dirty || n < min_pictures || st->first_cfg.mode == MODE_CQP) return;
+    pictures = malloc(sizeof *pictures * (n > 0 ? n : 1));
     for (int i = 0; i < n; i++) {
         const rc_pic_report *r = &st->log[i];
-        int64_t s = r->pic_bits;
-        total += (double)r->pic_bits + (c->mode == MODE_CBR ? r->stuffing : 0);
-        if (s > cpb) under++;
-        if (c->mode == MODE_CBR) {
-            int64_t f = cpb - s + c->rate_bits;
-            int64_t stuffing = f > (int64_t)c->cpb_size ? f - c->cpb_size : 0;
-            if (f - (int64_t)r->stuffing > (int64_t)c->cpb_size) over++;
-            cpb = f - stuffing;
-            if (stuffing != r->stuffing) mismatch++;
-        } else {
-            int64_t f = cpb - s + c->peak_bits;
-            cpb = f < (int64_t)c->cpb_size ? f : c->cpb_size;
-            if (s > peak_cpb) peak_under++;
-            f = peak_cpb - s + c->peak_bits;
-            peak_cpb = f < (int64_t)c->cpb_size ? f : c->cpb_size;
-        }
-        if (cpb != r->cpb) mismatch++;
+        pictures[i].bits = r->pic_bits;
+        pictures[i].stuffing = r->stuffing;
+        pictures[i].target = r->target;
+        pictures[i].cpb = r->cpb;
+        pictures[i].type = r->pic_type;
+        pictures[i].mean_qp = r->mean_qp;
     }
-    if (c->mode == MODE_CBR && n >= fps) {
-        for (int i = 0; i + fps <= n; i++) {
-            double sum = 0;
-            for (int k = i; k < i + fps; k++) sum += (double)st->log[k].pic_bits + st->log[k].stuffing;
-            if (fabs(sum / (fps * rate) - 1.0) * 100.0 > worst_window) {
-                worst_signed = (sum / (fps * rate) - 1.0) * 100.0;
-                worst_window = fabs(worst_signed);
-                worst_first = i;
-            }
-        }
-    }
-    if (target_count < MAX_TARGETS && c->mode == MODE_CBR && n >= fps)
-        window_figures(st, worst_first, worst_first + fps - 1, worst_signed);
-    if (target_count < MAX_TARGETS)
-        window_figures(st, 0, n - 1, total / (n * rate) * 100.0 - 100.0);
-    total = fabs(total / (n * rate) - 1.0) * 100.0;
-    if (c->mode == MODE_CBR) {
-        target("cbr_rate_pct", st->id, total, 3.0, total <= 3.0);
-        target("cbr_window_pct", st->id, worst_window, 15.0, worst_window <= 15.0);
-        target("cbr_underflows", st->id, under, 0, under == 0);
-        target("cbr_overflows", st->id, over, 0, over == 0);
-        target("cbr_cpb_mismatches", st->id, mismatch, 0, mismatch == 0);
-    } else {
-        target("vbr_rate_pct", st->id, total, 5.0, total <= 5.0);
-        target("vbr_underflows", st->id, peak_under, 0, peak_under == 0);
-        target("vbr_cpb_mismatches", st->id, mismatch, 0, mismatch == 0);
-    }
+    rc_rate_figures(add_target, &st->first_cfg, st->id, fps, pictures, n);
+    free(pictures);
 }
 
 const char *rc_env_target(int index)
@@ -1325,7 +1174,7 @@ const char *rc_env_target(int index)
             rc_stream *st = &streams[i];
             stream_figures(st, min_pictures);
             if (st->exact_checked > 0)
-                target("cqp_exact_misses", st->id, st->exact_failed, 0, st->exact_failed == 0);
+                rc_target_line(add_target, "cqp_exact_misses", st->id, st->exact_failed, 0, st->exact_failed == 0);
         }
     }
     return index >= 0 && index < target_count ? targets[index] : "";

@@ -11,7 +11,7 @@
 #include "akb_gen.h"
 #include "akb_gen_priv.h"
 #include "akb_model.h"
-#include "akb_rc_tables.h"
+#include "akb_rc_figures.h"
 #include "akb_sys_content.h"
 
 #define MAX_STREAMS 16
@@ -19,7 +19,6 @@
 #define MAX_LINES 4096
 #define LINE_SIZE 256
 
-enum { MODE_CQP = 0, MODE_CBR = 1, MODE_VBR = 2 };
 enum { PIC_I = 0, PIC_P = 1, PIC_B = 2 };
 enum { GOP_IPPP, GOP_IBBP, GOP_INTRA };
 enum { FAULT_NONE, FAULT_DESC, FAULT_MB };
@@ -196,66 +195,10 @@ static void fail(const char *fmt, ...)
     note("FAIL %s", text);
 }
 
-static void add_target(const char *fmt, ...)
+static void add_target(const char *line)
 {
-    va_list ap;
     if (target_count == MAX_LINES) return;
-    va_start(ap, fmt);
-    vsnprintf(targets[target_count++], LINE_SIZE, fmt, ap);
-    va_end(ap);
-}
-
-/* ---------------------------------------------------------------------- */
-/* engine configuration */
-
-typedef struct {
-    int enable, mode, bit_depth, bu_step, bu_tol, bu_size;
-    uint32_t rate_bits, peak_bits, cpb_size, cpb_init;
-    int tmin, max_dqp;
-    int ratio[3];
-    int alpha, smooth, act_weight, gain, aq_strength, aq_limit, vbr_decay;
-    int qp_min[3], qp_max[3], qp_const[3], qp_init[3];
-} sys_cfg;
-
-static void cfg_pack(const sys_cfg *c, uint32_t *w)
-{
-    w[0] = (uint32_t)(c->enable & 1) | (uint32_t)(c->mode & 3) << 1 | (uint32_t)(c->bit_depth & 3) << 3 |
-           (uint32_t)(c->bu_step & 7) << 5 | (uint32_t)(c->bu_tol & 255) << 8 | (uint32_t)(c->bu_size & 0xFFFF) << 16;
-    w[1] = c->rate_bits;
-    w[2] = c->peak_bits;
-    w[3] = c->cpb_size;
-    w[4] = c->cpb_init;
-    w[5] = (uint32_t)(c->tmin & 0xFFFFFF) | (uint32_t)(c->max_dqp & 63) << 24;
-    w[6] = (uint32_t)(c->ratio[0] & 0xFFF) | (uint32_t)(c->ratio[1] & 0xFFF) << 12;
-    w[7] = (uint32_t)(c->ratio[2] & 0xFFF) | (uint32_t)(c->alpha & 0x3FF) << 12 | (uint32_t)(c->smooth & 0x1FF) << 22;
-    w[8] = (uint32_t)(c->act_weight & 0x1FF) | (uint32_t)(c->gain & 0x1FF) << 9 | (uint32_t)(c->aq_strength & 63) << 18 |
-           (uint32_t)(c->aq_limit & 15) << 24 | (uint32_t)(c->vbr_decay & 15) << 28;
-    for (int t = 0; t < 3; t++)
-        w[9 + t] = (uint32_t)(c->qp_min[t] & 127) | (uint32_t)(c->qp_max[t] & 127) << 8 |
-                   (uint32_t)(c->qp_const[t] & 127) << 16 | (uint32_t)(c->qp_init[t] & 127) << 24;
-}
-
-static int qp_offset(int bit_depth_code)
-{
-    return bit_depth_code == 0 ? 0 : bit_depth_code == 1 ? 6 : 12;
-}
-
-static int cfg_clip(const sys_cfg *c, int t, int q)
-{
-    int lo = c->qp_min[t] > -qp_offset(c->bit_depth) ? c->qp_min[t] : -qp_offset(c->bit_depth);
-    int hi = c->qp_max[t] < 51 ? c->qp_max[t] : 51;
-    if (hi < lo) hi = lo;
-    return clampi(q, lo, hi);
-}
-
-static int rc_log2(uint64_t x)
-{
-    int p = 0;
-    unsigned idx;
-    if (x == 0) x = 1;
-    while ((x >> p) > 1) p++;
-    idx = p >= 6 ? (unsigned)(x >> (p - 6)) & 63 : (unsigned)(x << (6 - p)) & 63;
-    return 256 * p + (int)akb_rc_log2_table[idx];
+    snprintf(targets[target_count++], LINE_SIZE, "%s", line);
 }
 
 /* ---------------------------------------------------------------------- */
@@ -296,7 +239,7 @@ typedef struct {
 typedef struct {
     int id;
     int index;
-    sys_cfg cfg;
+    rc_cfg cfg;
     uint32_t cfg_words[12];
     int width, height, pic_mbs, fps;
     int gop, gop_length, b_frames, idr_period;
@@ -529,7 +472,7 @@ static void calibrate(sys_stream *st, const char *gen_case, int target_qp, doubl
 
 static void draw_cfg(sys_stream *st, const char *gen_case)
 {
-    sys_cfg *c = &st->cfg;
+    rc_cfg *c = &st->cfg;
     char word[32];
     int qd, target_qp, n[3] = {0};
     double w[3], bpm = 0, ps_bits = 0, weight = 0;
@@ -539,7 +482,7 @@ static void draw_cfg(sys_stream *st, const char *gen_case)
     case_pick(st->index, "modes", "cqp cbr vbr", word, sizeof word);
     c->mode = strcmp(word, "cqp") == 0 ? MODE_CQP : strcmp(word, "vbr") == 0 ? MODE_VBR : MODE_CBR;
     c->bit_depth = st->gen->streams[0].bit_depth == 8 ? 0 : st->gen->streams[0].bit_depth == 9 ? 1 : 2;
-    qd = qp_offset(c->bit_depth);
+    qd = rc_qp_offset(c->bit_depth);
     case_pick(st->index, "bu_size", "0", word, sizeof word);
     c->bu_size = strcmp(word, "row") == 0 ? st->width : atoi(word);
     c->bu_step = case_draw(st->index, "bu_step", 1, 2);
@@ -588,7 +531,7 @@ static void draw_cfg(sys_stream *st, const char *gen_case)
             clampi(case_draw(st->index, "qp_const", 26, 34) + (t == PIC_B ? 2 : t == PIC_I ? -2 : 0), -qd, 51);
         c->qp_init[t] = clampi(case_draw(st->index, "qp_init", 28, 32), -qd, 51);
     }
-    cfg_pack(c, st->cfg_words);
+    rc_cfg_pack(c, st->cfg_words);
     note("NOTE s%d %s %dx%d gop %s, rate %u, sizes at QP %d: I %.0f P %.0f B %.0f bits", st->id,
          c->mode == MODE_CQP ? "cqp" : c->mode == MODE_CBR ? "cbr" : "vbr", st->width, st->height,
          st->gop == GOP_INTRA ? "intra" : st->gop == GOP_IBBP ? "ibbp" : "ippp", c->rate_bits, target_qp, w[0], w[1],
@@ -693,7 +636,7 @@ static uint32_t make_act(sys_stream *st, int mb_addr)
     uint32_t activity = sys_content_activity(st->analysis, mb_addr) & 0xFFFF;
     int mode = 0, roi = 0;
     if (rng_pct(st->roi_pct)) {
-        int qd = qp_offset(st->cfg.bit_depth);
+        int qd = rc_qp_offset(st->cfg.bit_depth);
         mode = rng_range(1, 2);
         roi = mode == 2 ? rng_range(-qd, 51) : rng_range(-6, 6);
     }
@@ -821,7 +764,7 @@ static sys_slice *next_slice(void)
 {
     sys_stream *st = pick_stream();
     sys_slice *s;
-    const sys_cfg *c;
+    const rc_cfg *c;
     if (!st) return NULL;
     if (!st->open) {
         st->open = plan_picture(st);
@@ -836,7 +779,7 @@ static sys_slice *next_slice(void)
     c = &st->cfg;
     s->exact_qp = -999;
     if ((c->mode == MODE_CQP || c->mode == 3) && c->aq_strength == 0)
-        s->exact_qp = cfg_clip(c, st->log[s->pic->index].type, c->qp_const[st->log[s->pic->index].type]);
+        s->exact_qp = rc_cfg_clip(c, st->log[s->pic->index].type, c->qp_const[st->log[s->pic->index].type]);
     pack_request(s);
     if (s->last) {
         st->open = NULL;
@@ -1313,60 +1256,6 @@ const char *sys_env_state(void)
 /* ---------------------------------------------------------------------- */
 /* rate figures */
 
-static void target(const char *name, int stream, double value, double limit, int pass)
-{
-    add_target("TARGET %s.s%d %.2f %.2f %s", name, stream, value, limit, pass ? "pass" : "fail");
-}
-
-static const char type_names[] = "IPB";
-
-static void type_figures(const sys_stream *st)
-{
-    double bits[3] = {0}, target_sum[3] = {0}, qp[3] = {0};
-    int count[3] = {0};
-    char line[LINE_SIZE];
-    int length;
-    for (int i = 0; i < st->pictures; i++) {
-        const sys_pic_log *log = &st->log[i];
-        bits[log->type] += (double)picture_bits(log);
-        target_sum[log->type] += log->target;
-        qp[log->type] += log->mean_qp / 256.0;
-        count[log->type]++;
-    }
-    length = snprintf(line, sizeof line, "RATE s%d %s rate %u", st->id, st->cfg.mode == MODE_CBR ? "cbr" : "vbr",
-                      st->cfg.rate_bits);
-    for (int t = 0; t < 3 && length < (int)sizeof line; t++)
-        if (count[t] != 0)
-            length += snprintf(line + length, sizeof line - length, ", %c %d %.0f/%.0f qp %.1f", type_names[t],
-                               count[t], bits[t] / count[t], target_sum[t] / count[t], qp[t] / count[t]);
-    add_target("%s", line);
-}
-
-static void window_figures(const sys_stream *st, int first, int last, double error_pct)
-{
-    double bits[3] = {0}, target_sum[3] = {0};
-    int count[3] = {0}, length;
-    int64_t low = INT64_MAX, high = INT64_MIN;
-    char line[LINE_SIZE];
-    for (int i = first; i <= last; i++) {
-        const sys_pic_log *log = &st->log[i];
-        if (log->cpb < low) low = log->cpb;
-        if (log->cpb > high) high = log->cpb;
-        bits[log->type] += (double)picture_bits(log) + log->stuffing;
-        target_sum[log->type] += log->target;
-        count[log->type]++;
-    }
-    length = snprintf(line, sizeof line, "WINDOW s%d pictures %d..%d %+.1f%%", st->id, first, last, error_pct);
-    for (int t = 0; t < 3 && length < (int)sizeof line; t++)
-        if (count[t] != 0)
-            length += snprintf(line + length, sizeof line - length, ", %c %d %.0f/%.0f", type_names[t], count[t],
-                               bits[t] / count[t], target_sum[t] / count[t]);
-    if (length < (int)sizeof line)
-        snprintf(line + length, sizeof line - length, ", cpb %lld..%lld of %u", (long long)low, (long long)high,
-                 st->cfg.cpb_size);
-    add_target("%s", line);
-}
-
 static int stream_clean(const sys_stream *st)
 {
     for (int i = 0; i < st->pictures; i++)
@@ -1377,56 +1266,18 @@ static int stream_clean(const sys_stream *st)
 
 static void stream_figures(const sys_stream *st)
 {
-    const sys_cfg *c = &st->cfg;
-    int n = st->pictures, fps = st->fps;
-    double total = 0, rate = c->rate_bits, worst_window = 0, worst_signed = 0;
-    int worst_first = 0, under = 0, over = 0, mismatch = 0;
-    int64_t cpb = c->cpb_init;
-
-    type_figures(st);
-    for (int i = 0; i < n; i++) {
+    rc_picture_figure *pictures = malloc(sizeof *pictures * (st->pictures > 0 ? st->pictures : 1));
+    for (int i = 0; i < st->pictures; i++) {
         const sys_pic_log *log = &st->log[i];
-        int64_t s = picture_bits(log);
-        total += (double)s + (c->mode == MODE_CBR ? log->stuffing : 0);
-        if (s > cpb) under++;
-        if (c->mode == MODE_CBR) {
-            int64_t f = cpb - s + c->rate_bits;
-            int64_t stuffing = f > (int64_t)c->cpb_size ? f - c->cpb_size : 0;
-            if (f - (int64_t)log->stuffing > (int64_t)c->cpb_size) over++;
-            cpb = f - stuffing;
-            if (stuffing != log->stuffing) mismatch++;
-        } else {
-            int64_t f = cpb - s + c->peak_bits;
-            cpb = f < (int64_t)c->cpb_size ? f : c->cpb_size;
-        }
-        if (cpb != log->cpb) mismatch++;
+        pictures[i].bits = picture_bits(log);
+        pictures[i].stuffing = log->stuffing;
+        pictures[i].target = log->target;
+        pictures[i].cpb = log->cpb;
+        pictures[i].type = log->type;
+        pictures[i].mean_qp = log->mean_qp;
     }
-    if (c->mode == MODE_CBR && n >= fps) {
-        for (int i = 0; i + fps <= n; i++) {
-            double sum = 0, error;
-            for (int k = i; k < i + fps; k++) sum += (double)picture_bits(&st->log[k]) + st->log[k].stuffing;
-            error = (sum / (fps * rate) - 1.0) * 100.0;
-            if (fabs(error) > worst_window) {
-                worst_signed = error;
-                worst_window = fabs(error);
-                worst_first = i;
-            }
-        }
-        window_figures(st, worst_first, worst_first + fps - 1, worst_signed);
-    }
-    window_figures(st, 0, n - 1, total / (n * rate) * 100.0 - 100.0);
-    total = fabs(total / (n * rate) - 1.0) * 100.0;
-    if (c->mode == MODE_CBR) {
-        target("cbr_rate_pct", st->id, total, 3.0, total <= 3.0);
-        target("cbr_window_pct", st->id, worst_window, 15.0, worst_window <= 15.0);
-        target("cbr_underflows", st->id, under, 0, under == 0);
-        target("cbr_overflows", st->id, over, 0, over == 0);
-        target("cbr_cpb_mismatches", st->id, mismatch, 0, mismatch == 0);
-    } else {
-        target("vbr_rate_pct", st->id, total, 5.0, total <= 5.0);
-        target("vbr_underflows", st->id, under, 0, under == 0);
-        target("vbr_cpb_mismatches", st->id, mismatch, 0, mismatch == 0);
-    }
+    rc_rate_figures(add_target, &st->cfg, st->id, st->fps, pictures, st->pictures);
+    free(pictures);
 }
 
 /* ---------------------------------------------------------------------- */
@@ -1474,7 +1325,7 @@ int sys_env_finish(void)
                 note("NOTE s%d has no rate figures: %d pictures, %s", st->id, st->pictures,
                      stream_clean(st) ? "none lost or aborted" : "some lost or aborted");
         } else if (st->exact_checked > 0) {
-            target("cqp_exact_misses", st->id, (double)st->exact_failed, 0, st->exact_failed == 0);
+            rc_target_line(add_target, "cqp_exact_misses", st->id, (double)st->exact_failed, 0, st->exact_failed == 0);
         }
     }
     return run_failures;
