@@ -76,11 +76,11 @@ not fail the run.
 Four targets run outside CI. `make synth` synthesizes the full design at the
 slow corner. `make pnr` synthesizes each unit and takes it through the stock
 OpenROAD flow scripts to a routed layout at both corners, then proves the
-routed netlist equal to its RTL. `make gate` runs the synthesized full netlist
-under the top-level testbench and checks from an unknown start that every
-control output is known in and after reset. `make regress` runs every
-top-level test on seeds 1 to 10. The simulator, synthesis, the router and the
-equivalence checker are named only in `tools/`.
+routed netlist equal to its RTL. `make gate` runs the synthesized netlists of
+both blocks under their top-level testbenches and checks from an unknown
+start that every control output is known in and after reset. `make regress`
+runs every top-level test on seeds 1 to 10. The simulator, synthesis, the
+router and the equivalence checker are named only in `tools/`.
 
 The full design has about 157,000 cells, more than one layout takes, so
 `make pnr` lays it out unit by unit from one `syn/pnr/config.mk` and one
@@ -88,7 +88,11 @@ The full design has about 157,000 cells, more than one layout takes, so
 `akb_mb_store` (with the store RAMs), `akb_hdr_writer`, `akb_cavlc`,
 `akb_cabac_bin`, `akb_cabac_ctx`, `akb_cabac_bae`, `akb_assembler`, `akb_regs`
 and `akb_fifo` at its widest and deepest instance (95 bits, 32 entries), each
-at the parameters of the full-size top. No unit needed a reduced size.
+at the parameters of the full-size top. No unit needed a reduced size. The
+same target lays out Akebia-RC's `akb_rc_ctx`, `akb_rc_req` (with its
+in-flight queue), `akb_rc_fb`, `akb_rc_aq`, `akb_rc_regs`, `akb_rc_bu` and its
+32-entry queue of issue sums at the default `akb_rc` parameters, and
+`PNR_UNITS` picks a subset.
 
 ## Measured results
 
@@ -204,6 +208,7 @@ only tie to the encoder is the statistics record format of the encoder's
 | `doc/rc_design.rst` | Units, queues, stream tables and their arbiters, ordering rules, timing plan |
 | `doc/design_review.rst` | Review findings of the plan and the faults found later (section Akebia-RC) |
 | `dv/rc/README.rst` | Testbench, reference model, tests and how the rate figures are measured |
+| `dv/sys/README.rst` | System testbench of Akebia-RC driving Akebia-EC |
 
 ### Checks
 
@@ -214,62 +219,116 @@ bit-exact C reference model, and the model's self-test), `formal` (the
 in-flight queue and the feedback unit's accounting), `coverage` (line and
 branch coverage of `rtl/rc` over the same tests under Verilator,
 `coverage/rc`) and `mutants` (the Akebia-RC rows of the table). Outside CI,
-`make synth-rc` synthesizes the block and `make rc-rate` runs the model alone
-for 600 pictures a stream.
+`make synth-rc` synthesizes the block, `make gate` also runs its netlist, and
+`make rc-rate` runs the model alone for 600 pictures a stream.
+
+### System test with Akebia-EC
+
+The system testbench (`dv/sys`) closes the loop through the encoder. A C
+scenario plays the slice scheduler, the pre-analysis and a quantizer
+pipeline of a few macroblocks. A content model gives every macroblock
+transform coefficients, which are quantized with the macroblock's QP from
+`mbqp_axis`, so the bits fall as the QP rises. The records, with
+`mb_qp_delta` derived by the Recommendation's rules, go to Akebia-EC, whose
+`stat_axis` feeds the engine directly. Every packet and statistics record is
+compared with the encoder's model, every output beat of the engine with its
+model, ffmpeg decodes every stream, and the CPB is computed from the actual
+NAL bytes of each picture. `make test` runs four system tests on seed 1
+(`sys/rate_cavlc`, `sys/rate_cabac`, `sys/errors`, `sys/mix`), their decoder
+checks (`ffmpeg/sys_NAME`), the rate figures of the two rate tests
+(`sys-rate/NAME`) and the content model's self-test. `make sys-long` runs the
+rate tests on seeds 1 to 3.
 
 ### Measured results
 
 Figures from `make test` (seed 1) unless another target is named. The rate
 figures come from the scenario cases `rc_cbr_rate`, `rc_vbr_rate` and
 `rc_cqp_exact` (four streams of 330 small pictures each, GOPs of 15 to 30,
-scene cuts), and from `make rc-rate`, which runs the reference model alone on
-`rc_rate` (eight streams of 600 pictures).
+a scene cut in one picture of fifty), from `make rc-rate`, which runs the
+reference model alone on `rc_rate` (eight streams of 600 pictures), and from
+the system tests through Akebia-EC (`sys_rate_cavlc` and `sys_rate_cabac`: a
+CBR, a VBR and a constant-QP stream of 330 pictures of 4x3 to 6x4
+macroblocks each, GOPs of 15 to 30, a scene cut every four seconds on
+average, one P or B slice in twenty with every macroblock skipped). The
+CBR streams of the system tests run at a mean QP near 40 and the VBR streams
+near 24 to 28.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
 | Macroblock QPs inside a basic unit | one per cycle | no gap | `rc/target_flow`, `rc/target_latency` |
-| Basic-unit decision | at most 16 cycles | 13 cycles at most | `rc/target_latency` |
+| Basic-unit decision | at most 16 cycles | 14 cycles at most | `rc/target_latency` |
 | Slice QP after its request beat, engine idle | at most 128 cycles | 41 cycles | `rc/target_latency` |
 | Back-to-back slices of 64 macroblocks or more, not held by the two-picture rule | no gap | no gap | `rc/target_flow` |
 | Statistics records, pictures of 64 macroblocks or more | no stall | no stall | `rc/target_flow` |
 | COMMIT, INIT and READ | at most 16 cycles | 6 cycles at most | every `rc/` test |
-| CBR long-run rate | within 3% | 0.1% to 1.0% (0.6% and 1.7% in `make rc-rate`) | `rc/cbr_rate`, `make rc-rate` |
-| CBR one-second windows | within 15% | 16.3% to 30.9% (16.8% and 20.2% in `make rc-rate`), missed | `rc/cbr_rate`, `make rc-rate` |
-| CBR underflow, and overflow once stuffing is added | none | none | `rc/cbr_rate`, `make rc-rate` |
-| VBR long-run rate | within 5% | 1.8% to 3.1%, and 7.4% on one stream, missed (0.7% to 4.0% in `make rc-rate`) | `rc/vbr_rate`, `make rc-rate` |
+| CBR long-run rate | within 3% | 0.3% to 1.0% (0.6% and 1.7% in `make rc-rate`) | `rc/cbr_rate`, `make rc-rate` |
+| CBR one-second windows | within 15% | 18.1% to 32.6% (16.8% and 20.2% in `make rc-rate`), missed | `rc/cbr_rate`, `make rc-rate` |
+| CBR underflow, and overflow once stuffing is added | none | two underflows on one stream, missed; no overflow (in `make rc-rate` none on seed 1, four and two on seeds 2 and 3) | `rc/cbr_rate`, `make rc-rate` |
+| VBR long-run rate | within 5% | 1.5% to 3.6% (0.7% to 4.0% in `make rc-rate`) | `rc/vbr_rate`, `make rc-rate` |
 | VBR underflow at the peak rate | none | none | `rc/vbr_rate`, `make rc-rate` |
 | Constant QP | exact QPs | exact on every stream | `rc/cqp_exact` |
-| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +132.0 ps by the layout estimate, +47.9 ps by ideal clock; 72,548 cells, 30,580 um2 | `make synth-rc` |
+| Through Akebia-EC: CBR long-run rate | within 3% | 0.4% (CAVLC), 0.7% (CABAC); 0.1% to 0.7% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: CBR one-second windows | within 15% | 13.7% (CAVLC), 13.4% (CABAC); 7.8% to 13.7% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: CBR underflow, and overflow once stuffing is added, from the NAL bytes | none | none, and every reported CPB and stuffing equal to the one from the NAL bytes | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 1.1% (CAVLC), 1.2% (CABAC); 0.2% to 1.5% on seeds 1 to 3; no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
+| Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests, with a rejected descriptor and an aborted slice in `sys/errors` | `sys/NAME`, `ffmpeg/sys_NAME` |
+| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +145.0 ps by the layout estimate, +17.5 ps by ideal clock; 71,106 cells, 30,461 um2 | `make synth-rc` |
+| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +42.4 ps (`akb_rc_fb`, WC), worst hold +11.9 ps (`akb_rc_bu`, BC); 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr` |
+| Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved | `make pnr` |
+| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary and command timing as in RTL; every control output known in and after reset | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts | proved | unbounded with 2 and 4 slices in flight | `make formal` |
-| Line and branch coverage of `rtl/rc` | 90% | 98.3% of lines, 96.2% of branches | `make coverage` |
+| Line and branch coverage of `rtl/rc` | 90% | 98.8% of lines, 96.6% of branches | `make coverage` |
 | Mutants | 12, each caught | 10 killed, M34 proved equivalent, M36 waived | `make mutants` |
 
 ### Known issues
 
-- The one-second windows of CBR streams miss the 15% target (16.3% to
-  30.9% in `rc/cbr_rate`, 16.8% and 20.2% in `make rc-rate`), while the
-  long-run rates hold within 1.7% with no underflow. The worst windows hold
-  I pictures far over their targets after scene cuts. Two changes of the
-  specified algorithm were made against it (the basic-unit projection that
-  pays for macroblocks still in the encoder, and I and B models that follow
-  the P model, rows RL4 and RL5 of the review table), which took the worst
-  window of the model alone from 28.8% to 20.2%, and the miss stands.
-- One VBR stream of `rc/vbr_rate` runs 7.4% over its average rate against
-  5%. The model alone keeps all six VBR streams of `make rc-rate` within 4.0%.
+- In the engine's own rate cases the one-second windows of CBR streams miss
+  the 15% target (18.1% to 32.6% in `rc/cbr_rate`, 16.8% and 20.2% in
+  `make rc-rate`, up to 41.2% on its seeds 2 and 3), and CBR streams
+  underflow their CPB (twice on one stream of `rc/cbr_rate`, four and two
+  times on one stream each of `make rc-rate` seeds 2 and 3), while the
+  long-run rates hold within 1.7%. These cases cut the scene in one picture
+  of fifty with basic units off, and the worst windows and the underflows
+  follow cuts on I pictures, which a picture plan cannot see coming. Two
+  changes of the specified algorithm were made against the window miss
+  (rows RL4 and RL5 of the review table), which took the worst window of the
+  model alone from 28.8% to 20.2% on seed 1, and the miss stands. Through
+  Akebia-EC, with a cut every four seconds on average, every CBR window
+  holds within 13.7% on seeds 1 to 3.
 - The rate figures of the short RTL runs move by several points when the
-  timing of the traffic changes (for example 24.1% to 25.5% and 6.2% to 7.4%
-  after the register checks were added at the start of every test).
-- Akebia-RC is synthesized but not laid out: `make pnr` covers only the
-  encoder's units, no routed netlist of it is proved equal to its RTL, and no
-  gate-level simulation of it was run.
+  timing of the traffic changes. The basic-unit decision took one cycle more
+  after the last synthesis fix, which moved the worst window of
+  `rc/cbr_rate` from 23.1% to 32.6% and brought its underflows, and moved the
+  worst VBR stream of `rc/vbr_rate` from 5.3% (a miss) to 3.6%.
+- Akebia-RC is laid out unit by unit like the encoder (`make pnr`,
+  `syn/README.rst`), so the paths between its units and the top level's own
+  logic (reset synchronizer, idle flag and the five short queues) are not laid
+  out, and the port delays stand in for the neighbours. The routed netlists
+  are not simulated.
 - The coverage of `rtl/rc` leaves out the runs of `rc/cbr_rate` and
-  `rc/vbr_rate`, which end on their rate targets under Verilator too, before
-  their coverage is written. No line is excluded.
+  `rc/vbr_rate`, which end on their rate targets under Verilator before
+  their coverage is written. No line is excluded. `rc/vbr_rate` passes in the
+  simulator on seed 1 (3.6% at most), but under Verilator, whose random
+  gaps and backpressure differ, its stream s3 runs 8.1% over its rate.
 - Under Verilator, which starts every flop at zero, the block's assertions
   are switched off until the testbench's first reset, because the
   synchronized reset has no falling edge before it.
-- The system test that closes the loop through Akebia-EC itself, with
-  ffmpeg decoding its streams, is not built yet. The encoder's statistics
-  record format is tested only as the scenario generator writes it.
+- The engine matches statistics records by stream and macroblock address
+  alone, because the encoder's records carry no slice identity. When the
+  encoder rejects the descriptor of a picture's only slice and the next slice
+  in request order is the first of the stream's next picture, the lost slice
+  takes that picture's records and the next picture is retired as lost in
+  its place (row RL7 of the review table). The system test places its
+  rejected descriptors where this cannot happen.
+- The CBR streams of the system rate tests run at a mean QP near 40, above
+  the range where the content model's bits halve every 6 QP (P and B
+  macroblocks fall 1.2 to 1.4 times per 6 QP there), because each stream's
+  rate is calibrated on its first 24 pictures and the content then moves.
+- The system testbench runs only at the blocks' default parameters and has
+  no Verilator build, so it adds nothing to the coverage figures. Its
+  testbench reuses the two block testbenches' classes by import, and its
+  scenario shares the configuration and rate figure code of the engine's own
+  scenario (`dv/rc/env/akb_rc_figures.c`).
 - Only seed 1 of each test runs in CI.
