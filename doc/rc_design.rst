@@ -186,7 +186,10 @@ shift and a 64-entry table, each given a register stage on both sides by its
 user. The engine has one pipelined multiplier and a radix-4 sequential
 divider for ``DIVR`` and the mean QP, whose quotients are short. Basic-unit
 decisions are a chain of registered steps, and the snapshot they wait for
-is caught in one cycle and added up in the next. The in-flight queue is in
+is caught in one cycle and added up in the next. The decision then takes the
+remaining macroblock count from the caught snapshot a cycle later, because
+the snapshot's macroblock count reaches it from the in-flight queue through
+the feedback unit. The in-flight queue is in
 flops, and the feedback unit registers the match of a record against all
 entries before it acts on it. The register block registers counter writes,
 and a two-entry queue keeps ``mbqp_axis_tready_i`` out of the AQ unit's
@@ -202,8 +205,8 @@ Budgets (measured figures are in the README):
    * - plan, from job to answer, engine idle
      - 40 cycles (32 by the engine's schedule)
    * - completion job
-     - 40 cycles (27)
+     - 40 cycles (28)
    * - basic-unit decision, snapshot included
-     - 16 cycles (13 at most at the port in ``rc/target_latency``)
+     - 16 cycles (14 at most at the port in ``rc/target_latency``)
    * - slice QP after its request beat
      - 128 cycles (41 in ``rc/target_latency``)
