@@ -544,7 +544,8 @@ codes are:
 What is output for an erroneous record:
 
 * An error in a parameter-set header or in either fixed descriptor beat
-  produces no packet.
+  produces no packet. A descriptor rejected this way still sends its slice
+  record, flagged rejected (see the statistics sideband).
 * An error in a parameter-set entry, a tail entry or a macroblock closes the
   record's packet with ``tlast`` and the abort flag. The packet holds the start
   code, the NAL header byte and the whole bytes of the RBSP bits written
@@ -736,7 +737,9 @@ bits, plus its ``end_of_slice_flag``; ``cabac_alignment_one_bit`` and the
      - stream tag
    * - ``[10]``
      - aborted
-   * - ``[15:11]``
+   * - ``[11]``
+     - rejected
+   * - ``[15:12]``
      - zero
    * - ``[39:16]``
      - bytes of the packet, start code and emulation-prevention bytes included
@@ -747,6 +750,16 @@ bits, plus its ``end_of_slice_flag``; ``cabac_alignment_one_bit`` and the
 
 An aborted slice sends no further macroblock record after the abort; its slice
 record follows the packet's last byte.
+
+Every slice descriptor that the ingress takes gets one slice record, a
+rejected one included, so a rate controller can pair records with the slices
+it planned. A descriptor rejected in its fixed beats (an UNSUPPORTED,
+DESC_FIELD or FRAMING error) makes no packet. Its slice record has
+``rejected`` set, ``aborted`` clear, zero bytes and zero macroblocks and the
+stream tag of the descriptor (bits ``[11:4]`` of its first beat), and it
+leaves in output order: after every record of the slices before it and
+before any record of the slices after it. A descriptor lost in a stretch
+discarded after a KIND error was never taken and gets no record.
 
 Registers
 ---------
@@ -774,7 +787,7 @@ to a read-only register is ignored without an error.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010100
    * - 0x008
      - BUILD
      - RO

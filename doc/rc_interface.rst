@@ -243,10 +243,17 @@ Macroblock QP (``mbqp_axis``)
      - ``stream``
    * - [55:24]
      - ``position`` of the decision that set ``bu_qp``
-   * - [63:56]
+   * - [56]
+     - ``guard``: the CPB guard decided ``bu_qp``
+   * - [57]
+     - ``guard_unmet``: the guard could not bring the projection under the
+       upper bound inside the QP range
+   * - [63:58]
      - zero
 
-``mbqp_axis_tlast_o`` copies the activity beat's ``tlast``.
+Every beat of a basic unit carries the same ``bu_qp``, ``position``,
+``guard`` and ``guard_unmet``. ``mbqp_axis_tlast_o`` copies the activity
+beat's ``tlast``.
 
 Statistics records (``stat_axis``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -280,6 +287,9 @@ The input takes the records of the Akebia-EC statistics sideband as they are.
      - stream
    * - [10]
      - aborted
+   * - [11]
+     - rejected: the encoder rejected the slice's descriptor, and bytes and
+       macroblocks are zero
    * - [39:16]
      - bytes of the packet, start code and emulation-prevention bytes included
    * - [57:40]
@@ -373,12 +383,16 @@ Basic units. The macroblocks of a picture are counted in dispatch order,
 ``m = 0, 1, 2 ...`` over the picture's slices. A basic unit starts at each
 slice's first macroblock and at every ``m`` that is a multiple of
 ``bu_size``; it ends at the next start or at the slice end. With ``bu_size``
-zero, basic units start only at slice starts. The first basic unit of a
-picture takes the base QP. Every other basic unit starts with a decision: it
-takes a snapshot of the feedback side and computes its QP from the previous
-basic unit's QP, as given below. Decisions are made in order, and may run
-ahead of the activity beats, so a snapshot can be taken before the
-macroblocks before it have been issued; the reported position says when.
+zero, basic units start at slice starts and, when the picture's plan was made
+in CBR or VBR, at every ``m`` that is a multiple of ``width_mbs`` (one
+macroblock row). Such a start that is not a slice start is a *guard start*:
+its decision applies only the CPB guard, so the upper bound is watched at
+least once a row even with basic units off. The first basic unit of a picture
+takes the base QP. Every other basic unit starts with a decision: it takes a
+snapshot of the feedback side and computes its QP from the previous basic
+unit's QP, as given below. Decisions are made in order, and may run ahead of
+the activity beats, so a snapshot can be taken before the macroblocks before
+it have been issued; the reported position says when.
 
 Macroblock QPs. Each activity beat of a slice gets one QP beat, in order.
 The beat's basic unit is the one that covers its index in the slice. Beats
@@ -414,7 +428,9 @@ queue. The queue's oldest entry is the head.
 - A slice record taken by a slice retires it. An error slice's records are
   dropped without effect. Otherwise the slice's bytes go into its picture's
   byte sum. An aborted slice (error STAT_ABORTED) flags its picture aborted
-  and its macroblock bits are dropped. A slice record that is not aborted and
+  and its macroblock bits are dropped. A slice record with ``rejected`` set
+  is taken in the same way as an aborted one, whatever its ``aborted`` bit,
+  and its zero bytes and macroblocks change no sum. A slice record that is not aborted and
   whose macroblock count differs from ``slice_mbs`` flags the picture invalid
   (error STAT_MBCOUNT); its bits still count.
 - Retiring a slice as lost (error STAT_LOST, counted in CNT_LOST) flags its
@@ -508,7 +524,7 @@ REQ_DISABLED. Otherwise, for type t::
     else:
         R    = rate_bits; B = cpb_size
         Rarr = (mode == VBR) ? peak_bits : rate_bits
-        k    = number of slots; Tin = sum of the slots' T
+        k    = number of slots; Tin = sum of PROJ(slot) over the slots
         F    = cpb - Tin + k * Rarr
         if mode == VBR: F = min(F, B)
         dev  = (mode == CBR) ? F - (B >> 1) : -(debt + Tin - k * R)
@@ -535,7 +551,26 @@ REQ_DISABLED. Otherwise, for type t::
             qp = clip(q)
             unmet = (qp < qlo) or (mode == CBR and Lmb > 0 and qp > QPFOR(Lmb))
     lastqp[t] = qp; lastv[t] = 1
-    push a slot {T, t, extra_bits, pic_act_valid, pic_act}
+    push a slot {T, t, extra_bits, pic_act_valid, pic_act, LOG2(Tmb), pic_mbs}
+
+A picture in flight counts at its projection, not at its target. With
+``bits`` and ``mbs`` the snapshot of the slot's picture taken at the plan's
+position, and ``ts`` the slot's type::
+
+    rem   = slot pic_mbs - mbs
+    share = (rem > 0) ? EXP2(slot LOG2(Tmb) + LOG2(rem) - LOG2(slot pic_mbs)) : 0
+    PROJ  = bits + share + slot extra_bits + (NMv[ts] ? NM[ts] : 0)
+
+The projection is the macroblock bits that have come back, plus the slot's
+share of the target for the macroblocks that have not, plus the overhead that
+the completion will charge, estimated by the type's non-macroblock bits as
+the plan's state holds them. It may be below the slot's T, because a picture
+that comes back cheap leaves that CPB to the next one, and it is above T as
+soon as the returned bits run over their share. A picture that overshoots
+therefore pulls the next plan's QP up while it is still coming back, and a
+plan made just before its completion sees nearly the same fill as one made
+just after. In CQP the slot's ``LOG2(Tmb)`` is 0. The two-picture wait makes
+``k`` at most one at a plan, so a plan needs one snapshot.
 
 The change limit comes before the CPB bounds, so a scene cut cannot drain the
 CPB, and the QP range comes last and always wins. An ``unmet`` plan sets
@@ -544,7 +579,8 @@ ERR BOUND_UNMET. The plan gives the issue side ``qp``, T, ``Tmb``,
 basic-unit and AQ settings. In CQP, ``Tmb`` is 1 and ``Umb`` is 0.
 
 A plan reports ``position``, the feedback position at which it read the
-state, and ``completions``, the stream's ``ncomp``. Completion jobs run
+state and took the snapshot of its picture in flight, and ``completions``,
+the stream's ``ncomp``. Completion jobs run
 before plans, and a plan starts only in a cycle where every completion job
 made by the first ``position`` records has been applied and none made by a
 later record has. The ``ncomp`` it reports names exactly the completions its
@@ -557,15 +593,23 @@ At a basic-unit start other than the picture's first macroblock, with ``qc``
 the previous basic unit's QP, ``qb`` the base QP and ``bits`` and ``mbs`` the
 snapshot::
 
+    guard = 0; unmet = 0
     if mode is CQP or reserved:
         q = qc
     else:
         rem  = max(pic_mbs - mbs, 1)
         d    = ((qc - qb) * 683) >> 4
-        ls   = LOG2(Tmb) + LOG2(rem) - LOG2(pic_mbs) - ((alpha * d) >> 8)
+        ls0  = LOG2(Tmb) + LOG2(rem) - LOG2(pic_mbs)
+        ls   = ls0 - ((alpha * d) >> 8)
         proj = bits + EXP2(ls)
         lp   = LOG2(proj)
-        if proj > Umb:                      q = qc + 2 * bu_step
+        if proj > Umb:                      (the CPB guard)
+            guard = 1
+            room  = Umb - bits
+            if room <= 0: q = 51
+            else:         q = max(qb + DIVR(6 * (ls0 - LOG2(room)), alpha), qc + 1)
+            unmet = (room <= 0) or (q > hi)
+        else if guard start:                q = qc
         else if lp > LOG2(Tmb) + bu_tol:    q = qc + bu_step
         else if lp < LOG2(Tmb) - bu_tol:    q = qc - bu_step
         else:                               q = qc
@@ -575,9 +619,29 @@ The projection counts every macroblock whose record has not come back, issued
 or not, at its share of the target scaled to the current QP. Counting only the
 macroblocks not yet issued would take the ones still in the encoder as free,
 and with the usual feedback delay every decision would then step the QP down.
-``proj`` is kept to 40 bits. ``Umb`` is signed, so a plan whose upper bound
-was already below zero pushes every decision up by two steps. A decision
-takes at most 16 cycles.
+``proj`` is kept to 40 bits.
+
+The guard solves for the QP at which the projection meets the upper bound, in
+the log domain as the plan solves its bounds: the remaining share at QP ``q``
+is ``EXP2(ls0 - alpha * log2(qstep(q) / qstep(qb)))``, and it must not exceed
+``room``. It moves the QP up by at least one, so a projection that stays over
+the bound after rounding keeps rising at the next decision. With ``room`` at
+zero or below, or a solution above ``hi``, the QP range wins and the decision
+is unmet: it sets ERR BOUND_UNMET with the stream, and the basic unit's QP
+beats carry ``guard_unmet``. ``Umb`` is signed, so a plan whose upper bound
+was already below zero sends every later decision of the picture to ``hi``.
+A decision takes at most 16 cycles.
+
+For example, take a CBR I picture of 8,160 macroblocks (1920x1080, 120 a row)
+with basic units off, ``Tmb`` of 400,000 bits at ``qb`` 30, ``alpha`` 256 and
+``Umb`` of 900,000 bits, whose content is three times what the model expects.
+At the guard start of row 30 (``m`` 3,600) the records of 3,000 macroblocks
+have come back with 441,000 bits, so ``rem`` is 5,160, the share at QP 30 is
+about 253,000 bits and ``proj`` about 694,000: no change. At row 45 the records
+of 4,800 macroblocks hold 706,000 bits, ``proj`` is about 871,000, still under.
+At row 50, 5,400 macroblocks hold 794,000 bits, ``proj`` is about 929,000,
+and ``room`` is 106,000 against a remaining share of 135,000
+(``ls0 - LOG2(room)`` about 89), so ``q = max(30 + DIVR(534, 256), 31) = 32``.
 
 Macroblock QP
 ~~~~~~~~~~~~~
@@ -733,7 +797,7 @@ effect; a write updates only the bytes whose ``pstrb_i`` bit is set;
    * - 0x004
      - VERSION
      - RO
-     - 0x00000100
+     - 0x00010000
    * - 0x008
      - CTRL
      - RW
@@ -936,15 +1000,14 @@ leaves the encoder.
 
 The encoder's errors reach the block as follows.
 
-- A slice whose descriptor the encoder rejects sends no packet and no
-  record. The block retires it as lost when a record of a later slice
-  arrives that does not fit it, and its picture completes flagged ``lost``
-  and is charged its target. Note that a record is matched by its stream and
-  macroblock address alone. When the next slice that sends records belongs
-  to the same stream and starts inside the lost slice's range (a picture of
-  one slice followed at once by the next picture of its stream), the lost
-  slice takes that slice's records, and the later slice is retired as lost
-  in its place.
+- A slice whose descriptor the encoder rejects sends no packet, and its slice
+  record, with ``rejected`` set and zero bytes and macroblocks, comes in
+  output order where its packet would have been. The block retires the slice
+  as an aborted one, so its picture completes flagged ``aborted`` and is
+  charged its extra bits. A slice whose records were lost altogether (the
+  encoder's statistics disabled, or the encoder reset alone) is still retired
+  as lost by the matching rule above, when a record of a later slice arrives
+  that does not fit it.
 - A slice that the encoder aborts sends the records of the macroblocks
   before the error and a slice record with ``aborted`` set. Its picture
   completes flagged ``aborted`` and is charged its bytes, which include the

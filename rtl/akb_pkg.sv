@@ -497,7 +497,7 @@ package akb_pkg;
   localparam logic [ApbAddrW-1:0] REG_FIRST_BIN_LAST = 12'h064;
 
   localparam logic [31:0] ID_VALUE = 32'h414B_4543;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // ---------------------------------------------------------------------------
   // Macroblock type tables (Recommendation tables 7-11, 7-13, 7-14, 7-17, 7-18)

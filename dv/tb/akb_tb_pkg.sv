@@ -33,7 +33,7 @@ package akb_tb_pkg;
   localparam logic [11:0] RegFirstBinLast = 12'h064;
 
   localparam logic [31:0] IdValue      = 32'h414B_4543;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
   localparam logic [31:0] StickyMask   = 32'h0000_3FFE;
 
   // Edges from the edge that takes a transfer to the edge that counts it

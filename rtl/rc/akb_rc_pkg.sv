@@ -48,7 +48,7 @@ package akb_rc_pkg;
 
   // ID and VERSION register values
   localparam logic [31:0] RcId = 32'h414B_5243;
-  localparam logic [31:0] RcVersion = 32'h0000_0100;
+  localparam logic [31:0] RcVersion = 32'h0001_0000;
 
   typedef enum logic [1:0] {
     PIC_I = 2'd0,
@@ -174,8 +174,10 @@ package akb_rc_pkg;
 
   // mbqp_axis beat
   typedef struct packed {
-    logic [7:0]      zero;      // [63:56]
-    logic [PosW-1:0] position;  // [55:24]
+    logic [5:0]      zero;         // [63:58]
+    logic            guard_unmet;  // [57]
+    logic            guard;        // [56]
+    logic [PosW-1:0] position;     // [55:24]
     stream_t         stream;    // [23:16]
     qp_t             bu_qp;     // [15:9]
     logic            error;     // [8]
@@ -200,8 +202,9 @@ package akb_rc_pkg;
     logic [5:0]             zero_1;   // [63:58]
     mb_count_t              mbs;      // [57:40]
     logic [SliceBytesW-1:0] bytes;    // [39:16]
-    logic [4:0]             zero_0;   // [15:11]
-    logic                   aborted;  // [10]
+    logic [3:0]             zero_0;    // [15:12]
+    logic                   rejected;  // [11]
+    logic                   aborted;   // [10]
     stream_t                stream;   // [9:2]
     logic [1:0]             kind;     // [1:0]
   } rc_stat_slice_t;
@@ -375,6 +378,8 @@ package akb_rc_pkg;
     mb_count_t          slice_mbs;
     qp_t                qp;                // basic-unit QP
     logic [PosW-1:0]    position;
+    logic               guard;             // the CPB guard decided qp
+    logic               guard_unmet;
     qp_t                qp_lo;
     qp_t                qp_hi;
     logic [5:0]         aq_strength;

@@ -812,7 +812,7 @@ package akb_rc_tb_pkg;
 
       // read-only values
       apb.expect_read(RegId, 32'h414B_5243, '1, {when, ": ID"});
-      apb.expect_read(RegVersion, 32'h0000_0100, '1, {when, ": VERSION"});
+      apb.expect_read(RegVersion, 32'h0001_0000, '1, {when, ": VERSION"});
       apb.expect_read(RegParams, params, ParamsMask, {when, ": PARAMS"});
       apb.write(RegId, 32'h0);
       apb.write(RegParams, ~params);
