@@ -624,6 +624,8 @@ module akb_rc_aq
         out_last_q <= s4_q.last;
         out_q <= '{
             zero: '0,
+            guard_unmet: 1'b0,
+            guard: 1'b0,
             position: s4_q.position,
             stream: s4_q.stream,
             bu_qp: s4_q.bu_qp,
