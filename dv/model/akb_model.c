@@ -276,6 +276,16 @@ static void stat_slice(akb_model *m, int aborted, int bytes, int min_bytes)
     push_stat(m, record, (uint32_t)min_bytes & 0xffffff);
 }
 
+/* A descriptor rejected in its fixed beats still gets its slice record, so
+   the records pair one for one with the descriptors taken. */
+static void stat_rejected(akb_model *m)
+{
+    uint64_t record = 2;
+    record |= (uint64_t)(m->desc.tag & 0xff) << 2;
+    record |= (uint64_t)1 << 11;
+    push_stat(m, record, 0);
+}
+
 /* Skipped macroblocks of a run whose records wait for the run's end */
 static void flush_skip_stats(akb_model *m, uint64_t last_bits)
 {
@@ -1354,6 +1364,7 @@ static void record_start(akb_model *m, const uint32_t beat[8], int tlast)
             code = AKB_ERR_FRAMING;
         if (code) {
             raise_error(m, code, m->desc.tag, 0);
+            stat_rejected(m);
             end_record(m, tlast);
             return;
         }
@@ -1373,6 +1384,7 @@ static void desc_beat1(akb_model *m, const uint32_t beat[8], int tlast)
     int code = any_set(beat, 96, 255) ? AKB_ERR_DESC_FIELD : tlast ? AKB_ERR_FRAMING : 0;
     if (code) {
         raise_error(m, code, m->desc.tag, 0);
+        stat_rejected(m);
         end_record(m, tlast);
         return;
     }

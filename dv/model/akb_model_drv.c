@@ -57,6 +57,21 @@ static void check(int condition, const char *what)
     }
 }
 
+/* The oldest statistics record, taken off the queue, or 0 when there is none */
+static uint64_t next_stat(void)
+{
+    if (!akb_model_stat_ready(model))
+        return 0;
+    uint64_t record = akb_model_stat_peek(model);
+    akb_model_stat_pop(model);
+    return record;
+}
+
+static uint64_t rejected_record(int tag)
+{
+    return 2 | (uint64_t)(tag & 0xff) << 2 | (uint64_t)1 << 11;
+}
+
 /* Field lists */
 
 typedef struct {
@@ -903,6 +918,33 @@ static void error_cases(void)
     check(akb_model_err_count(model) == 1, "one error only");
     check(akb_model_err_first_of(model, 0) == akb_model_err_first(model), "KIND is the ingress's first");
     check(akb_model_err_first_of(model, 1) == 0, "no coder error beside KIND");
+    while (akb_model_stat_ready(model) > 1)
+        next_stat();
+    check(((next_stat() >> 10) & 3) == 1, "the descriptor discarded after KIND gets no record");
+    drain(0);
+
+    /* DESC_FIELD between two slices: the rejected record sits between theirs */
+    akb_model_reset(model);
+    p = new_slice(5, 3, 2, 0, 2);
+    slice_descriptor(&s, &p, 9);
+    d = mb_intra_nxn(0, 0, 0, 0, 1);
+    for (int a = 0; a < 6; a++)
+        push_mb(&s, &d, a == 5);
+    slice_setup bad = p;
+    bad.nal_unit_type = 2;
+    slice_descriptor(&s, &bad, 10);
+    memset(&b, 0, sizeof(b));
+    push(&b, 1);
+    slice_descriptor(&s, &p, 9);
+    for (int a = 0; a < 6; a++)
+        push_mb(&s, &d, a == 5);
+    check(akb_model_err_sticky(model) == 1u << AKB_ERR_DESC_FIELD, "nal_unit_type 2 rejected");
+    check(akb_model_nal_ready(model) == 2, "rejected descriptor makes no packet");
+    check(akb_model_stat_ready(model) == 15, "six macroblock records and a slice record each side");
+    for (int i = 0; i < 7; i++)
+        next_stat();
+    check(next_stat() == rejected_record(10), "rejected record in output order");
+    check(((next_stat() >> 10) & 3) == 0, "next slice's records after the rejected one");
     drain(0);
 
     /* Aborted packets against the good slice */
@@ -919,6 +961,7 @@ static void error_cases(void)
     check(akb_model_err_sticky(model) == 1u << AKB_ERR_UNSUPPORTED, "4:2:2 unsupported");
     check(akb_model_err_count(model) == 1, "4:2:2 one error");
     check(akb_model_nal_ready(model) == 0, "4:2:2 no packet");
+    check(akb_model_stat_ready(model) == 1 && next_stat() == rejected_record(8), "4:2:2 rejected record");
     akb_model_free(small);
     model = saved;
 }
@@ -1009,6 +1052,7 @@ static void cabac_error_cases(void)
     p.cabac_init_idc = 3;
     slice_descriptor(&s, &p, 11);
     check(akb_model_err_sticky(model) == 1u << AKB_ERR_DESC_FIELD, "cabac_init_idc 3");
+    check(akb_model_stat_ready(model) == 1 && next_stat() == rejected_record(11), "cabac_init_idc 3 rejected record");
     drain(0);
 
     /* Full-scale levels everywhere need cabac_zero_word padding */

@@ -556,6 +556,7 @@ package akb_tb_pkg;
     int              slice_len_queue[$];
     int              stat_bytes_queue[$];
     int              stat_checked;
+    int              stat_rejected;
     int              stream_handle[int];
     longint          last_progress;
     int              reset_count;
@@ -946,8 +947,8 @@ package akb_tb_pkg;
         return $sformatf("macroblock tag %0d address %0d bits %0d skipped %0d", record[9:2], record[27:10],
                          record[47:28], record[48]);
       if (record[1:0] == 2'd2)
-        return $sformatf("slice tag %0d aborted %0d bytes %0d macroblocks %0d", record[9:2], record[10],
-                         record[39:16], record[57:40]);
+        return $sformatf("slice tag %0d aborted %0d rejected %0d bytes %0d macroblocks %0d", record[9:2], record[10],
+                         record[11], record[39:16], record[57:40]);
       return "unknown kind";
     endfunction
 
@@ -960,9 +961,21 @@ package akb_tb_pkg;
       min_bytes = akb_model_dpi_stat_min_bytes(board.model);
       akb_model_dpi_stat_pop(board.model);
 
+      // A rejected descriptor has no packet to pair with, and its record must
+      // come exactly in its descriptor's place among the others.
+      if (expected[1:0] == 2'd2 && expected[11]) begin
+        if (actual[1:0] != 2'd2 || !actual[11])
+          akb_report::fail($sformatf("statistics record %0d: the record of the rejected descriptor (tag %0d) is missing or out of order, got %s",
+                                     record_index, expected[9:2], describe(actual)));
+        board.stat_rejected++;
+      end else if (actual[1:0] == 2'd2 && actual[11]) begin
+        akb_report::fail($sformatf("statistics record %0d: rejected record (tag %0d) where the model has %s",
+                                   record_index, actual[9:2], describe(expected)));
+      end
+
       // An aborted slice whose end is not fixed has a range of byte counts;
       // the exact count is matched against its packet instead.
-      if (expected[1:0] == 2'd2) begin
+      if (expected[1:0] == 2'd2 && !expected[11]) begin
         mask[39:16] = '0;
         if (actual[39:16] < min_bytes || actual[39:16] > expected[39:16])
           akb_report::fail($sformatf("statistics record %0d: slice bytes %0d outside %0d to %0d",
@@ -1232,6 +1245,9 @@ package akb_tb_pkg;
                  akb_model_dpi_nal_tag(board.model), akb_model_dpi_nal_len(board.model),
                  akb_model_dpi_nal_aborted(board.model), akb_model_dpi_nal_ready(board.model));
       if (sink.in_packet) $display("  DUT packet open: tag %0d, %0d bytes so far", sink.tag, sink.bytes.size());
+      if (board.stat_expected && akb_model_dpi_stat_ready(board.model) != 0)
+        $display("  model statistics record waiting: %s, %0d records queued",
+                 stat_sink.describe(akb_model_dpi_stat_peek(board.model)), akb_model_dpi_stat_ready(board.model));
       $display("  ports: s_tvalid %b s_tready %b m_tvalid %b m_tready %b stat_tvalid %b",
                vif.s_tvalid, vif.s_tready, vif.m_tvalid, vif.m_tready, vif.st_tvalid);
     endfunction
@@ -1941,9 +1957,9 @@ package akb_tb_pkg;
     endtask
 
     function void summary();
-      $display("TB SUMMARY test=%s case=%s seed=%0d packets=%0d aborted=%0d cut=%0d stat=%0d beats_in=%0d errors=%0d",
+      $display("TB SUMMARY test=%s case=%s seed=%0d packets=%0d aborted=%0d cut=%0d stat=%0d rejected=%0d beats_in=%0d errors=%0d",
                cfg.test, cfg.case_name, cfg.seed, board.packets_checked, board.packets_aborted, board.packets_cut,
-               board.stat_checked, board.in_beats_total, akb_report::errors);
+               board.stat_checked, board.stat_rejected, board.in_beats_total, akb_report::errors);
       cov.print();
     endfunction
 
