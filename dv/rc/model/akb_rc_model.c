@@ -91,7 +91,7 @@ typedef struct {
 typedef struct {
     struct slice *slice;
     uint32_t offset, m;
-    int position_known, done, qp;
+    int guard_start, position_known, done, qp, guard, unmet;
     uint32_t position;
 } decision;
 
@@ -126,7 +126,7 @@ typedef struct picture {
     epoch *epoch;
     size_t index;
     int pic_seq, pic_type, idr, act_valid, pic_act;
-    uint32_t pic_mbs, extra_bits;
+    uint32_t pic_mbs, width_mbs, extra_bits;
     size_t version_index;
 
     /* plan */
@@ -174,7 +174,7 @@ typedef struct {
     slice *slice;
     uint32_t index;
     int la, roi_mode, roi_qp, last;
-    int done, qp, bu_qp, bu_start;
+    int done, qp, bu_qp, bu_start, guard, guard_unmet;
     uint32_t position;
     int observed, observed_last, compared, answered;
     uint32_t observed_words[2];
@@ -259,7 +259,8 @@ static const field_spec sqp_fields[] = {
 static const field_spec mbqp_fields[] = {
     {"qp", 0, 7},      {"bu_start", 7, 1},  {"error", 8, 1},
     {"bu_qp", 9, 7},   {"stream", 16, 8},   {"position", 24, 32},
-    {"zero[63:56]", 56, 8}, {NULL, 0, 0}};
+    {"guard", 56, 1},  {"guard_unmet", 57, 1}, {"zero[63:58]", 58, 6},
+    {NULL, 0, 0}};
 
 static const field_spec rpt_fields[] = {
     {"stream", 0, 8},       {"pic_type", 8, 2},    {"lost", 10, 1},
@@ -501,14 +502,23 @@ static void start_epoch(epoch *e, const rc_config *c)
     e->started = 1;
 }
 
+static void free_points(picture *p)
+{
+    free(p->points);
+    p->points = NULL;
+    p->point_count = p->point_capacity = 0;
+}
+
+/* The bits points stay until the next plan of the stream is made, because
+   that plan reads them for the picture's projection. */
 static void free_picture_detail(picture *p)
 {
     free(p->slices);
     free(p->decisions);
-    free(p->points);
     p->slices = NULL;
     p->decisions = NULL;
-    p->points = NULL;
+    if (p->epoch->plans_done > p->index + 1)
+        free_points(p);
 }
 
 static void free_all(void)
@@ -519,6 +529,7 @@ static void free_all(void)
         epoch *e = model.epochs[i];
         for (size_t j = 0; j < e->picture_count; j++) {
             free_picture_detail(e->pictures[j]);
+            free_points(e->pictures[j]);
             free(e->pictures[j]);
         }
         free(e->pictures);
@@ -758,13 +769,14 @@ static void observe_position(decision *d, uint32_t position)
     }
 }
 
-static void add_decision(picture *p, slice *s, uint32_t offset)
+static void add_decision(picture *p, slice *s, uint32_t offset, int guard_start)
 {
     decision d;
     memset(&d, 0, sizeof d);
     d.slice = s;
     d.offset = offset;
     d.m = s->m_start + offset;
+    d.guard_start = guard_start;
     GROW(p->decisions, p->decision_count, p->decision_capacity);
     p->decisions[p->decision_count++] = d;
 }
@@ -813,6 +825,8 @@ static void beat_words(const beat *b, uint32_t *words)
     put(words, 9, 7, (uint64_t)(b->bu_qp & 127));
     put(words, 16, 8, (uint64_t)b->slice->stream);
     put(words, 24, 32, b->position);
+    put(words, 56, 1, (uint64_t)b->guard);
+    put(words, 57, 1, (uint64_t)b->guard_unmet);
 }
 
 static void compare_beat(beat *b)
@@ -850,6 +864,17 @@ static size_t match_completions(const epoch *e, uint16_t reported, int *found)
     return *found ? made - back : made;
 }
 
+/* a picture in flight as the plan at this position counts it */
+static int64_t projection(const picture *slot, const model_state *state, uint32_t position)
+{
+    bits_point snap = snapshot(slot, position);
+    int64_t rem = (int64_t)slot->pic_mbs - snap.mbs, share = 0;
+    int t = slot->pic_type;
+    if (rem > 0)
+        share = rc_model_exp2((int64_t)slot->log_target_mb + rc_model_log2((uint64_t)rem) - slot->log_pic_mbs);
+    return (int64_t)snap.bits + share + slot->extra_bits + (state->NMv[t] ? state->NM[t] : 0);
+}
+
 static void compute_plan(picture *p, const rc_config *c, const model_state *state, size_t slots)
 {
     epoch *e = p->epoch;
@@ -857,7 +882,7 @@ static void compute_plan(picture *p, const rc_config *c, const model_state *stat
     int64_t inflight_target = 0;
 
     for (size_t i = state->pops; i < p->index; i++)
-        inflight_target += e->pictures[i]->target;
+        inflight_target += projection(e->pictures[i], state, p->position);
     clip_range(c, t, &p->lo, &p->hi);
     p->mode = c->mode;
     p->alpha = c->alpha > 64 ? c->alpha : 64;
@@ -1014,6 +1039,9 @@ static int resolve_plan(picture *p, int forced)
     compute_plan(p, c, &e->history[count], slots);
     p->plan_done = 1;
     e->plans_done++;
+    for (size_t i = p->index > 2 ? p->index - 2 : 0; i < p->index; i++)
+        if (e->pictures[i]->complete)
+            free_points(e->pictures[i]);
 
     first->resolved = 1;
     first->qp = p->qp;
@@ -1032,11 +1060,15 @@ static void partition(picture *p)
     while (p->slices_partitioned < p->slice_count) {
         slice *s = p->slices[p->slices_partitioned];
         s->decision_first = p->decision_count;
-        add_decision(p, s, 0);
+        add_decision(p, s, 0, 0);
         if (p->bu_size > 0) {
             uint32_t offset = p->bu_size - s->m_start % p->bu_size;
             for (; offset < s->slice_mbs; offset += p->bu_size)
-                add_decision(p, s, offset);
+                add_decision(p, s, offset, 0);
+        } else if (p->mode == MODE_CBR || p->mode == MODE_VBR) {
+            uint32_t offset = p->width_mbs - s->m_start % p->width_mbs;
+            for (; offset < s->slice_mbs; offset += p->width_mbs)
+                add_decision(p, s, offset, 1);
         }
         s->decision_count = p->decision_count - s->decision_first;
         s->partitioned = 1;
@@ -1060,27 +1092,39 @@ static void partition(picture *p)
     }
 }
 
-static int decide(const picture *p, int qc, uint32_t position)
+static void decide(const picture *p, decision *d, int qc, uint32_t position)
 {
     bits_point snap = snapshot(p, position);
-    int64_t rem, dq, ls, lp, q;
+    int64_t rem, dq, ls0, ls, lp, q;
     uint64_t proj;
-    if (p->mode == MODE_CQP || p->mode == MODE_RESERVED)
-        return qc;
+    d->guard = d->unmet = 0;
+    if (p->mode == MODE_CQP || p->mode == MODE_RESERVED) {
+        d->qp = qc;
+        return;
+    }
     rem = max64((int64_t)p->pic_mbs - snap.mbs, 1);
     dq = asr((int64_t)(qc - p->qp) * 683, 4);
-    ls = (int64_t)p->log_target_mb + rc_model_log2((uint64_t)rem) - p->log_pic_mbs - asr(p->alpha * dq, 8);
+    ls0 = (int64_t)p->log_target_mb + rc_model_log2((uint64_t)rem) - p->log_pic_mbs;
+    ls = ls0 - asr(p->alpha * dq, 8);
     proj = (uint64_t)snap.bits + rc_model_exp2(ls);
     lp = rc_model_log2(proj);
-    if ((int64_t)proj > p->upper_mb)
-        q = qc + 2 * p->bu_step;
+    if ((int64_t)proj > p->upper_mb) {
+        int64_t room = p->upper_mb - snap.bits;
+        d->guard = 1;
+        if (room <= 0)
+            q = 51;
+        else
+            q = max64(p->qp + divr(6 * (ls0 - rc_model_log2((uint64_t)room)), p->alpha), qc + 1);
+        d->unmet = room <= 0 || q > p->hi;
+    } else if (d->guard_start)
+        q = qc;
     else if (lp > (int64_t)p->log_target_mb + p->bu_tol)
         q = qc + p->bu_step;
     else if (lp < (int64_t)p->log_target_mb - p->bu_tol)
         q = qc - p->bu_step;
     else
         q = qc;
-    return (int)clamp64(q, p->lo, p->hi);
+    d->qp = (int)clamp64(q, p->lo, p->hi);
 }
 
 /* Decide basic units in order; those below force_limit take the current
@@ -1115,7 +1159,9 @@ static int resolve_decisions(picture *p, size_t force_limit)
         } else {
             break;
         }
-        d->qp = decide(p, previous->qp, position);
+        decide(p, d, previous->qp, position);
+        if (d->unmet)
+            set_err_between(ERR_BOUND_UNMET, p->stream, s->edge, model.edge + ERROR_LATENCY);
         d->position = position;
         d->position_known = 1;
         d->done = 1;
@@ -1168,6 +1214,8 @@ static int resolve_beats(picture *p)
         b->qp = beat_qp(p, b, d->qp);
         b->bu_start = b->index < s->slice_mbs && b->index == d->offset;
         b->position = d->position;
+        b->guard = d->guard;
+        b->guard_unmet = d->unmet;
         b->done = 1;
         p->qp_sum += b->qp;
         p->beats_done++;
@@ -1385,6 +1433,7 @@ static picture *open_picture(stream_context *stream, const slice *s)
     p->act_valid = s->act_valid;
     p->pic_act = s->pic_act;
     p->pic_mbs = s->pic_mbs;
+    p->width_mbs = s->width_mbs;
     p->extra_bits = s->extra_bits;
     p->version_index = stream->version_count - 1;
     GROW(e->pictures, e->picture_count, e->picture_capacity);
@@ -1556,7 +1605,7 @@ void rc_model_stat(const uint32_t *rec)
                 record_bits(head->picture);
             }
         } else {
-            int aborted = (int)field(rec, 10, 1);
+            int aborted = field(rec, 10, 1) || field(rec, 11, 1);
             retire_head(aborted ? RETIRE_ABORTED : RETIRE_DONE, (uint32_t)field(rec, 16, 24),
                         (uint32_t)field(rec, 40, 18), 1);
         }

@@ -33,7 +33,8 @@ static void set(uint32_t *words, int low, int width, unsigned long long value)
     }
 }
 
-static void request(int stream, int type, int idr, int first, int last, unsigned first_mb, unsigned slice_mbs)
+static void request_shaped(int stream, int type, int idr, int first, int last, unsigned first_mb,
+                           unsigned slice_mbs, unsigned pic_mbs, unsigned width_mbs, unsigned extra_bits)
 {
     uint32_t words[4] = {0, 0, 0, 0};
     set(words, 0, 8, (unsigned)stream);
@@ -41,11 +42,18 @@ static void request(int stream, int type, int idr, int first, int last, unsigned
     set(words, 10, 1, (unsigned)idr);
     set(words, 11, 1, (unsigned)first);
     set(words, 12, 1, (unsigned)last);
-    set(words, 32, 18, 4);
-    set(words, 50, 10, 2);
+    set(words, 32, 18, pic_mbs);
+    set(words, 50, 10, width_mbs);
     set(words, 64, 18, first_mb);
     set(words, 82, 18, slice_mbs);
+    set(words, 100, 28, extra_bits);
     rc_model_request(words);
+}
+
+/* pictures of four macroblocks, two a row */
+static void request(int stream, int type, int idr, int first, int last, unsigned first_mb, unsigned slice_mbs)
+{
+    request_shaped(stream, type, idr, first, last, first_mb, slice_mbs, 4, 2, 0);
 }
 
 static void activity(int count)
@@ -71,6 +79,14 @@ static void slice_record(unsigned bytes, unsigned mbs)
     set(words, 0, 2, 2);
     set(words, 16, 24, bytes);
     set(words, 40, 18, mbs);
+    rc_model_stat(words);
+}
+
+static void rejected_record(void)
+{
+    uint32_t words[2] = {0, 0};
+    set(words, 0, 2, 2);
+    set(words, 11, 1, 1);
     rc_model_stat(words);
 }
 
@@ -154,10 +170,13 @@ static void rate_pictures(void)
     expect("picture 0 target", get(sqp, 96, 32), 98904);
     expect("picture 0 cfg_gen", get(sqp, 64, 16), 1);
     activity(4);
+    /* m = 2 is a guard start: proj = EXP2(LOG2(98904)) is under
+       Umb = 200000 - 50000, so the QP stays */
     for (int i = 0; i < 4; i++) {
         expect("picture 0 mbqp", rc_model_next_mbqp(mbqp, &last), 1);
         expect("picture 0 mb qp", get(mbqp, 0, 7), 30);
-        expect("picture 0 bu_start", get(mbqp, 7, 1), i == 0);
+        expect("picture 0 bu_start", get(mbqp, 7, 1), i == 0 || i == 2);
+        expect("picture 0 guard", get(mbqp, 56, 2), 0);
     }
     expect("picture 0 tlast", (unsigned long long)last, 1);
 
@@ -329,6 +348,240 @@ static void follow_p(void)
     expect("follow I5 target", get(sqp, 96, 32), 89720);
 }
 
+/* Activity beats m_from to m_to - 1 of a one-slice picture, each QP taken
+   as soon as the model can decide it */
+static void issue_range(const char *what, unsigned m_from, unsigned m_to, unsigned pic_mbs, uint32_t *first_beat)
+{
+    uint32_t mbqp[2];
+    int last;
+    for (unsigned m = m_from; m < m_to; m++) {
+        uint32_t word = 100;
+        rc_model_activity(&word, m == pic_mbs - 1);
+        if (!rc_model_next_mbqp(mbqp, &last)) {
+            printf("FAIL %s: no QP for m %u\n", what, m);
+            failures++;
+            return;
+        }
+        if (m == m_from) {
+            first_beat[0] = mbqp[0];
+            first_beat[1] = mbqp[1];
+        }
+    }
+}
+
+static void mb_records(unsigned from, unsigned count, unsigned bits)
+{
+    unsigned each = bits / count;
+    for (unsigned i = 0; i < count; i++)
+        mb_record(from + i, i == count - 1 ? bits - each * (count - 1) : each);
+}
+
+static void projection_plan(void)
+{
+    uint32_t cfg[12], sqp[4], rpt[8];
+
+    rc_model_reset(4, 8);
+    config(cfg, 0);
+    rc_model_commit(0, cfg);
+
+    /* Picture 0 as in rate_pictures: T = Tmb = 98904, LOG2(Tmb) = 4246 */
+    request(0, 0, 1, 1, 1, 0, 4);
+    expect("proj 0 sqp", rc_model_next_sqp(sqp), 1);
+    activity(4);
+    while (rc_model_next_mbqp(sqp, &(int){0}))
+        ;
+
+    /* Half its records are back at 60000 bits. Picture 1 is planned at
+       position 2 with picture 0 in flight: rem = 2,
+       share = EXP2(4246 + 256 - 512) = 48920, PROJ = 108920,
+       F = 200000 - 108920 + 100000 = 191080, dev = -8920, rel = -5,
+       T = EXP2(4245) = 97840. Counted at its T, F would be 201096 and
+       T 98904. */
+    mb_record(0, 30000);
+    mb_record(1, 30000);
+    request(0, 0, 0, 1, 1, 0, 4);
+    expect("proj 1 sqp", rc_model_next_sqp(sqp), 1);
+    expect("proj 1 position", get(sqp, 32, 32), 2);
+    expect("proj 1 completions", get(sqp, 80, 16), 0);
+    expect("proj 1 target", get(sqp, 96, 32), 97840);
+
+    /* Picture 0 completes: S = 104000, cpb = 196000, NM[I] = 104000 - 100000 = 4000 */
+    mb_record(2, 20000);
+    mb_record(3, 20000);
+    slice_record(13000, 4);
+    expect("proj 0 report", rc_model_next_rpt(rpt), 1);
+    expect("proj 0 cpb", get(rpt, 192, 40), 196000);
+
+    /* Every record of picture 1 is back, its slice record is not. Picture 2
+       sees rem = 0: PROJ = 100000 + NM[I] 4000 = 104000,
+       F = 196000 - 104000 + 100000 = 192000, dev = -8000, rel = -5,
+       T = 97840, where picture 1's T of 97840 would give F = 198160 and
+       T = 98904. */
+    activity(4);
+    while (rc_model_next_mbqp(sqp, &(int){0}))
+        ;
+    mb_records(0, 4, 100000);
+    request(0, 0, 0, 1, 1, 0, 4);
+    expect("proj 2 sqp", rc_model_next_sqp(sqp), 1);
+    expect("proj 2 position", get(sqp, 32, 32), 9);
+    expect("proj 2 completions", get(sqp, 80, 16), 1);
+    expect("proj 2 target", get(sqp, 96, 32), 97840);
+}
+
+/* CBR I picture of 8160 macroblocks, 120 a row, basic units off. With
+   rate 100000, CPB 1600000 at 1100000 and tmin 400000: dev = 300000,
+   rel = 47, T = 112632, so Tmb = tmin = 400000 and
+   Umb = 1100000 - 200000 = 900000. The QP is qp_init 30. */
+static void guard_example(void)
+{
+    static const struct {
+        unsigned row, mbs, bits;
+        int qp, guard;
+    } rows[] = {
+        /* m 3600: rem 5160, ls0 = 4591, share 248328, proj 689328 */
+        {30, 3000, 441000, 30, 0},
+        /* rem 3360, ls0 4436, proj 870544 */
+        {45, 4800, 706000, 30, 0},
+        {49, 4800, 706000, 30, 0},
+        /* rem 2760, ls0 4362, proj 927944 > Umb, room 106000,
+           ls0 - LOG2(room) = 90, q = max(30 + DIVR(540, 256), 31) = 32 */
+        {50, 5400, 794000, 32, 1},
+        /* No new records. At qc 32, d = 85 and ls = 4277, so
+           proj = 794000 + 106696 = 900696 is still over:
+           q = max(32, 33) = 33 */
+        {51, 5400, 794000, 33, 1},
+        /* d = 128, proj = 888712, under */
+        {52, 5400, 794000, 33, 0},
+    };
+    uint32_t cfg[12], sqp[4], beat[2];
+    unsigned m = 0, returned = 0;
+
+    rc_model_reset(4, 8);
+    config(cfg, 0);
+    cfg[3] = 1600000;
+    cfg[4] = 1100000;
+    cfg[5] = 400000u | 2u << 24;
+    rc_model_commit(0, cfg);
+    request_shaped(0, 0, 1, 1, 1, 0, 8160, 8160, 120, 0);
+    expect("guard example sqp", rc_model_next_sqp(sqp), 1);
+    expect("guard example qp", get(sqp, 0, 7), 30);
+    expect("guard example target", get(sqp, 96, 32), 112632);
+
+    /* Rows before 30 see no records: proj is about Tmb and a guard start
+       keeps the QP, although lp is far under LOG2(Tmb) - bu_tol. */
+    for (size_t i = 0; i < sizeof rows / sizeof rows[0]; i++) {
+        unsigned start = 120 * rows[i].row;
+        char what[64];
+        if (m < start) {
+            issue_range("guard example", m, start, 8160, beat);
+            expect("guard example row before", get(beat, 9, 7), 30);
+            expect("guard example row before guard", get(beat, 56, 1), 0);
+        }
+        if (rows[i].mbs > returned) {
+            mb_records(returned, rows[i].mbs - returned, rows[i].bits - (returned ? rows[i - 1].bits : 0));
+            returned = rows[i].mbs;
+        }
+        issue_range("guard example", start, start + 120, 8160, beat);
+        m = start + 120;
+        snprintf(what, sizeof what, "guard example row %u", rows[i].row);
+        expect(what, get(beat, 7, 1), 1);
+        expect(what, get(beat, 9, 7), (unsigned long long)rows[i].qp);
+        expect(what, get(beat, 24, 32), returned);
+        expect(what, get(beat, 56, 1), (unsigned long long)rows[i].guard);
+        expect(what, get(beat, 57, 1), 0);
+    }
+    expect("guard example ERR", rc_model_err_bits(), 0);
+}
+
+/* Guard decisions that cannot meet the bound, on pictures of four
+   macroblocks: Tmb = 98904, Umb = 150000, QP range 10 to 45 */
+static void guard_unmet(void)
+{
+    uint32_t cfg[12], sqp[4], beat[2];
+    int last;
+
+    /* Basic units off, guard start at m = 2. Two records of 80000 bits:
+       room = 150000 - 160000 <= 0, so q = 51, clipped to 45, unmet. */
+    rc_model_reset(4, 8);
+    config(cfg, 0);
+    rc_model_commit(0, cfg);
+    request(0, 0, 1, 1, 1, 0, 4);
+    expect("room <= 0 sqp", rc_model_next_sqp(sqp), 1);
+    activity(4);
+    expect("room <= 0 beat 0", rc_model_next_mbqp(beat, &last), 1);
+    expect("room <= 0 beat 1", rc_model_next_mbqp(beat, &last), 1);
+    mb_record(0, 80000);
+    mb_record(1, 80000);
+    expect("room <= 0 beat 2", rc_model_next_mbqp(beat, &last), 1);
+    expect("room <= 0 qp", get(beat, 9, 7), 45);
+    expect("room <= 0 bu_start", get(beat, 7, 1), 1);
+    expect("room <= 0 guard", get(beat, 56, 1), 1);
+    expect("room <= 0 guard_unmet", get(beat, 57, 1), 1);
+    expect("room <= 0 beat 3", rc_model_next_mbqp(beat, &last), 1);
+    expect("room <= 0 beat 3 flags", get(beat, 56, 2), 3);
+    expect("room <= 0 ERR", rc_model_err_bits(), 1u << 12);
+
+    /* Basic units of two. 149000 bits back: proj = 149000 + EXP2(3990)
+       = 197920, room = 1000, 6 * (3990 - LOG2(1000)) = 8634,
+       q = 30 + DIVR(8634, 256) = 64 > hi, so 45 and unmet. */
+    rc_model_reset(4, 8);
+    config(cfg, 2);
+    rc_model_commit(0, cfg);
+    request(0, 0, 1, 1, 1, 0, 4);
+    expect("q > hi sqp", rc_model_next_sqp(sqp), 1);
+    activity(4);
+    expect("q > hi beat 0", rc_model_next_mbqp(beat, &last), 1);
+    expect("q > hi beat 1", rc_model_next_mbqp(beat, &last), 1);
+    mb_record(0, 74500);
+    mb_record(1, 74500);
+    expect("q > hi beat 2", rc_model_next_mbqp(beat, &last), 1);
+    expect("q > hi qp", get(beat, 9, 7), 45);
+    expect("q > hi guard", get(beat, 56, 2), 3);
+    expect("q > hi ERR", rc_model_err_bits(), 1u << 12);
+}
+
+/* A rejected descriptor of a one-slice picture X, and the next picture Y of
+   the stream requested before X's record comes back */
+static void rejected(void)
+{
+    uint32_t cfg[12], sqp[4], rpt[8];
+
+    rc_model_reset(4, 8);
+    config(cfg, 0);
+    rc_model_commit(0, cfg);
+    request_shaped(0, 0, 1, 1, 1, 0, 4, 4, 2, 5000);
+    request_shaped(0, 1, 0, 1, 1, 0, 4, 4, 2, 0);
+    expect("rejected X sqp", rc_model_next_sqp(sqp), 1);
+    expect("rejected Y sqp", rc_model_next_sqp(sqp), 1);
+    activity(4);
+    activity(4);
+    while (rc_model_next_mbqp(sqp, &(int){0}))
+        ;
+
+    /* X is charged its extra bits alone: S = 5000, cpb = 295000 */
+    rejected_record();
+    expect("rejected X report", rc_model_next_rpt(rpt), 1);
+    expect("rejected X aborted", get(rpt, 10, 5), 1u << 2);
+    expect("rejected X pic_bits", get(rpt, 64, 32), 5000);
+    expect("rejected X mb_bits", get(rpt, 96, 32), 0);
+    expect("rejected X target", get(rpt, 128, 32), 98904);
+    expect("rejected X cpb", get(rpt, 192, 40), 295000);
+    expect("rejected X position", get(rpt, 32, 32), 1);
+
+    /* Y takes its own records: S = 84000, cpb = 311000, model updated */
+    mb_records(0, 4, 80000);
+    slice_record(10500, 4);
+    expect("rejected Y report", rc_model_next_rpt(rpt), 1);
+    expect("rejected Y flags", get(rpt, 10, 5), 1u << 4);
+    expect("rejected Y pic_bits", get(rpt, 64, 32), 84000);
+    expect("rejected Y mb_bits", get(rpt, 96, 32), 80000);
+    expect("rejected Y cpb", get(rpt, 192, 40), 311000);
+    expect("rejected Y position", get(rpt, 32, 32), 6);
+    expect("rejected ERR", rc_model_err_bits(), 1u << 9);
+    expect("rejected CNT_LOST", rc_model_counter(3), 0);
+    expect("rejected CNT_PICTURES", rc_model_counter(1), 2);
+}
+
 /* Replay. A random run is decided by the model at the current position and
    logged; we then feed the same inputs again and check every logged output
    through the check path, holding outputs back at random so that the model
@@ -489,6 +742,7 @@ static void record_run(int streams, int pictures)
                     set(rec, 0, 2, r->unretired ? 0u : 2u);
                     set(rec, 2, 8, (unsigned)r->stream);
                     set(rec, 10, 1, random_below(30) == 0);
+                    set(rec, 11, 1, random_below(40) == 0);
                     set(rec, 16, 24, r->slice_mbs * (100 + random_below(600)));
                     set(rec, 40, 18, random_below(30) == 0 ? r->slice_mbs + 1 : r->slice_mbs);
                     rc_model_stat(rec);
@@ -616,6 +870,10 @@ int main(void)
     rate_pictures();
     errors();
     follow_p();
+    projection_plan();
+    guard_example();
+    guard_unmet();
+    rejected();
     replay();
     if (failures) {
         printf("%d failures\n", failures);
