@@ -383,11 +383,13 @@ Basic units. The macroblocks of a picture are counted in dispatch order,
 ``m = 0, 1, 2 ...`` over the picture's slices. A basic unit starts at each
 slice's first macroblock and at every ``m`` that is a multiple of
 ``bu_size``; it ends at the next start or at the slice end. With ``bu_size``
-zero, basic units start at slice starts and, when the picture's plan was made
-in CBR or VBR, at every ``m`` that is a multiple of ``width_mbs`` (one
-macroblock row). Such a start that is not a slice start is a *guard start*:
-its decision applies only the CPB guard, so the upper bound is watched at
-least once a row even with basic units off. The first basic unit of a picture
+zero, basic units start only at slice starts. When the picture's plan was
+made in CBR or VBR, a basic unit also starts at every ``m`` that is a
+multiple of ``G = max(width_mbs, 32)`` (a macroblock row, or 32 macroblocks
+in a narrow picture) and is not already a start. Such a start is a *guard
+start*: its decision applies only the CPB guard, so the upper bound is
+watched at least once every ``G`` macroblocks, whatever ``bu_size`` is.
+The first basic unit of a picture
 takes the base QP. Every other basic unit starts with a decision: it takes a
 snapshot of the feedback side and computes its QP from the previous basic
 unit's QP, as given below. Decisions are made in order, and may run ahead of
@@ -429,8 +431,8 @@ queue. The queue's oldest entry is the head.
   dropped without effect. Otherwise the slice's bytes go into its picture's
   byte sum. An aborted slice (error STAT_ABORTED) flags its picture aborted
   and its macroblock bits are dropped. A slice record with ``rejected`` set
-  is taken in the same way as an aborted one, whatever its ``aborted`` bit,
-  and its zero bytes and macroblocks change no sum. A slice record that is not aborted and
+  is taken exactly as if ``aborted`` were set as well (Akebia-EC sends it
+  with zero bytes and macroblocks). A slice record that is not aborted and
   whose macroblock count differs from ``slice_mbs`` flags the picture invalid
   (error STAT_MBCOUNT); its bits still count.
 - Retiring a slice as lost (error STAT_LOST, counted in CNT_LOST) flags its
@@ -478,7 +480,8 @@ the position of x's most significant one::
 up. ``rtl/gen/rc_tables.py`` writes both tables for the RTL and the model.
 
 ``DIVR(a, b)`` for b > 0 is ``clamp((2 * a + b) / (2 * b), -128, 127)``, the
-quotient rounded half up and saturated.
+quotient rounded half up and saturated. ``DIVC(a, b)`` for b > 0 is
+``clamp((a + b - 1) / b, -128, 127)``, the quotient rounded up and saturated.
 
 The QP clip range of a picture of type t is ``lo = max(qp_min[t], -QpBdOffsetY)``,
 ``hi = max(min(qp_max[t], 51), lo)`` and ``clip(q) = clamp(q, lo, hi)``.
@@ -551,15 +554,20 @@ REQ_DISABLED. Otherwise, for type t::
             qp = clip(q)
             unmet = (qp < qlo) or (mode == CBR and Lmb > 0 and qp > QPFOR(Lmb))
     lastqp[t] = qp; lastv[t] = 1
-    push a slot {T, t, extra_bits, pic_act_valid, pic_act, LOG2(Tmb), pic_mbs}
+    Tbu  = (Umb > 0) ? min(Tmb, Umb) : Tmb
+    LP   = Lv[t] ? sat20(Lc - ((alpha * (((qp - 4) * 683) >> 4)) >> 8)) : LOG2(Tbu)
+    push a slot {T, t, extra_bits, pic_act_valid, pic_act, LOG2(Tbu), pic_mbs}
 
 A picture in flight counts at its projection, not at its target. With
 ``bits`` and ``mbs`` the snapshot of the slot's picture taken at the plan's
 position, and ``ts`` the slot's type::
 
     rem   = slot pic_mbs - mbs
-    share = (rem > 0) ? EXP2(slot LOG2(Tmb) + LOG2(rem) - LOG2(slot pic_mbs)) : 0
-    PROJ  = bits + share + slot extra_bits + (NMv[ts] ? NM[ts] : 0)
+    share = (rem > 0) ? EXP2(slot LOG2(Tbu) + LOG2(rem) - LOG2(slot pic_mbs)) : 0
+    PROJ  = lost ? slot T : bits + share + slot extra_bits + (NMv[ts] ? NM[ts] : 0)
+
+where ``lost`` says that a slice of the slot's picture has been retired as
+lost by the plan's position, so its completion will charge T.
 
 The projection is the macroblock bits that have come back, plus the slot's
 share of the target for the macroblocks that have not, plus the overhead that
@@ -569,29 +577,39 @@ that comes back cheap leaves that CPB to the next one, and it is above T as
 soon as the returned bits run over their share. A picture that overshoots
 therefore pulls the next plan's QP up while it is still coming back, and a
 plan made just before its completion sees nearly the same fill as one made
-just after. In CQP the slot's ``LOG2(Tmb)`` is 0. The two-picture wait makes
+just after. In CQP the slot's ``LOG2(Tbu)`` is 0. The two-picture wait makes
 ``k`` at most one at a plan, so a plan needs one snapshot.
+
+``Tbu`` is the macroblock share that the issue side steers the picture to.
+When the upper bound is below ``Tmb`` the base QP was raised to meet the
+bound, and steering back to ``Tmb`` would undo it. ``LP`` is the model's
+prediction of the picture's macroblock bits at the QP it was given, which
+differs from ``LOG2(Tmb)`` whenever the change limit, a bound or the QP range
+moved the QP.
 
 The change limit comes before the CPB bounds, so a scene cut cannot drain the
 CPB, and the QP range comes last and always wins. An ``unmet`` plan sets
-ERR BOUND_UNMET. The plan gives the issue side ``qp``, T, ``Tmb``,
-``LOG2(Tmb)``, ``LOG2(pic_mbs)``, ``Umb``, ``alpha``, the clip range and the
-basic-unit and AQ settings. In CQP, ``Tmb`` is 1 and ``Umb`` is 0.
+ERR BOUND_UNMET. The plan gives the issue side ``qp``, T, ``LOG2(Tbu)``,
+``LP``, ``LOG2(pic_mbs)``, ``Umb``, ``alpha``, the clip range, its mode and
+the basic-unit and AQ settings. In CQP, ``Tmb`` and ``Tbu`` are 1, ``LP`` is 0
+and ``Umb`` is 0.
 
 A plan reports ``position``, the feedback position at which it read the
 state and took the snapshot of its picture in flight, and ``completions``,
 the stream's ``ncomp``. Completion jobs run
 before plans, and a plan starts only in a cycle where every completion job
 made by the first ``position`` records has been applied and none made by a
-later record has. The ``ncomp`` it reports names exactly the completions its
+later record has, and where no entry marked abandoned waits at the head of
+the in-flight queue. The ``ncomp`` it reports names exactly the completions its
 state includes.
 
 Basic-unit decision
 ~~~~~~~~~~~~~~~~~~~
 
 At a basic-unit start other than the picture's first macroblock, with ``qc``
-the previous basic unit's QP, ``qb`` the base QP and ``bits`` and ``mbs`` the
-snapshot::
+the previous basic unit's QP, ``qb`` the base QP, ``bits`` and ``mbs`` the
+snapshot, and the mode, ``Tbu``, ``LP``, ``Umb`` and ``alpha`` of the
+picture's plan::
 
     guard = 0; unmet = 0
     if mode is CQP or reserved:
@@ -599,49 +617,61 @@ snapshot::
     else:
         rem  = max(pic_mbs - mbs, 1)
         d    = ((qc - qb) * 683) >> 4
-        ls0  = LOG2(Tmb) + LOG2(rem) - LOG2(pic_mbs)
-        ls   = ls0 - ((alpha * d) >> 8)
-        proj = bits + EXP2(ls)
+        ls0  = LOG2(Tbu) + LOG2(rem) - LOG2(pic_mbs)
+        proj = bits + EXP2(ls0 - ((alpha * d) >> 8))
         lp   = LOG2(proj)
-        if proj > Umb:                      (the CPB guard)
+        le   = LP - LOG2(pic_mbs)
+        if mbs >= width_mbs: le = max(le, LOG2(bits) - LOG2(mbs))
+        lg0  = le + LOG2(rem)
+        gproj = bits + EXP2(lg0 - ((alpha * d) >> 8))
+        if gproj > Umb:                     (the CPB guard)
             guard = 1
             room  = Umb - bits
             if room <= 0: q = 51
-            else:         q = max(qb + DIVR(6 * (ls0 - LOG2(room)), alpha), qc + 1)
+            else:         q = max(qb + DIVC(6 * (lg0 - LOG2(room)), alpha), qc + 1)
             unmet = (room <= 0) or (q > hi)
         else if guard start:                q = qc
-        else if lp > LOG2(Tmb) + bu_tol:    q = qc + bu_step
-        else if lp < LOG2(Tmb) - bu_tol:    q = qc - bu_step
+        else if lp > LOG2(Tbu) + bu_tol:    q = qc + bu_step
+        else if lp < LOG2(Tbu) - bu_tol:    q = qc - bu_step
         else:                               q = qc
         q = clip(q)
 
-The projection counts every macroblock whose record has not come back, issued
-or not, at its share of the target scaled to the current QP. Counting only the
-macroblocks not yet issued would take the ones still in the encoder as free,
-and with the usual feedback delay every decision would then step the QP down.
-``proj`` is kept to 40 bits.
+The projection ``proj`` of the tolerance steps counts every macroblock whose
+record has not come back, issued or not, at its share of ``Tbu`` scaled to
+the current QP. Counting only the macroblocks not yet issued would take the
+ones still in the encoder as free, and with the usual feedback delay every
+decision would then step the QP down. ``proj`` and ``gproj`` are kept to 40
+bits, and ``q`` is formed without wrapping before the clip.
 
-The guard solves for the QP at which the projection meets the upper bound, in
-the log domain as the plan solves its bounds: the remaining share at QP ``q``
-is ``EXP2(ls0 - alpha * log2(qstep(q) / qstep(qb)))``, and it must not exceed
+The guard projects the remaining macroblocks at the larger of two rates per
+macroblock: the model's prediction at the base QP, and, once a row's worth of
+records has come back, the rate those records show (taken as a rate at the
+base QP). A picture whose content outruns the model is caught as soon as its
+first row is back, and a plan whose QP a bound or limit moved is not mistaken
+for an overshoot. The guard then solves for the QP at which the projection
+meets the upper bound, in the log domain as the plan solves its bounds,
+rounding up: the remaining share at QP ``q`` is
+``EXP2(lg0 - alpha * log2(qstep(q) / qstep(qb)))``, and it must not exceed
 ``room``. It moves the QP up by at least one, so a projection that stays over
 the bound after rounding keeps rising at the next decision. With ``room`` at
 zero or below, or a solution above ``hi``, the QP range wins and the decision
 is unmet: it sets ERR BOUND_UNMET with the stream, and the basic unit's QP
 beats carry ``guard_unmet``. ``Umb`` is signed, so a plan whose upper bound
 was already below zero sends every later decision of the picture to ``hi``.
-A decision takes at most 16 cycles.
+The beats of an error slice and of a CQP picture carry ``guard`` and
+``guard_unmet`` clear. A decision takes at most 16 cycles.
 
 For example, take a CBR I picture of 8,160 macroblocks (1920x1080, 120 a row)
-with basic units off, ``Tmb`` of 400,000 bits at ``qb`` 30, ``alpha`` 256 and
-``Umb`` of 900,000 bits, whose content is three times what the model expects.
-At the guard start of row 30 (``m`` 3,600) the records of 3,000 macroblocks
-have come back with 441,000 bits, so ``rem`` is 5,160, the share at QP 30 is
-about 253,000 bits and ``proj`` about 694,000: no change. At row 45 the records
-of 4,800 macroblocks hold 706,000 bits, ``proj`` is about 871,000, still under.
-At row 50, 5,400 macroblocks hold 794,000 bits, ``proj`` is about 929,000,
-and ``room`` is 106,000 against a remaining share of 135,000
-(``ls0 - LOG2(room)`` about 89), so ``q = max(30 + DIVR(534, 256), 31) = 32``.
+with basic units off, ``Tmb`` and ``Tbu`` of 400,000 bits at ``qb`` 30 with
+``LP = LOG2(400000) = 4761``, ``alpha`` 256 and ``Umb`` of 900,000 bits,
+whose content is three times what the model expects (147 bits a macroblock),
+and let the records come back 600 macroblocks behind the QPs. The guard
+starts of rows 1 to 5 see no record, so ``le = 4761 - LOG2(8160) = 1434``,
+``gproj`` is ``EXP2(4761) = 395,616`` and nothing changes. At row 6 the
+records of 120 macroblocks hold 17,647 bits, ``le`` becomes
+``LOG2(17647) - LOG2(120) = 1838``, ``lg0 = 1838 + LOG2(8040) = 5157``, and
+``gproj = 17647 + EXP2(5157)`` is about 1,174,000. ``room`` is 882,353 with
+``LOG2(room) = 5054``, so ``q = max(30 + DIVC(618, 256), 31) = 33``.
 
 Macroblock QP
 ~~~~~~~~~~~~~
@@ -767,7 +797,8 @@ errors found in one cycle, the lowest bit wins.
      - A completion found the picture larger than the CPB fullness.
    * - 12
      - BOUND_UNMET
-     - A plan could not meet a CPB bound inside the QP range.
+     - A plan could not meet a CPB bound inside the QP range, or a CPB guard
+       decision could not bring its projection under the upper bound.
 
 A request is checked in the order REQ_STREAM, REQ_TYPE, REQ_RANGE, REQ_ORDER,
 REQ_DISABLED, and only the first error found is reported and set. An error
