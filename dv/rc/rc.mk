@@ -39,6 +39,9 @@ $(call rc_add,scene_cut,rc_scene_cut,mix,+GAP_PCT=10 +BP_PCT=10)
 $(call rc_add,vbr_extra_bits,rc_vbr_extra_bits,mix,+GAP_PCT=10 +BP_PCT=10)
 $(call rc_add,cpb_empty,rc_cpb_empty,mix,+GAP_PCT=10 +BP_PCT=10)
 $(call rc_add,cpb_full,rc_cpb_full,mix,+GAP_PCT=10 +BP_PCT=10)
+$(call rc_add,guard_cut,rc_guard_cut,mix,+GAP_PCT=5 +BP_PCT=5)
+$(call rc_add,cut_activity,rc_cut_activity,mix,+GAP_PCT=10 +BP_PCT=10)
+$(call rc_add,plan_overshoot,rc_plan_overshoot,mix,+GAP_PCT=10 +BP_PCT=10)
 
 # picture shapes and QP ranges
 $(call rc_add,width_1,rc_width_1,mix,+GAP_PCT=20 +BP_PCT=20)
@@ -48,9 +51,12 @@ $(call rc_add,bit_depth_10,rc_10bit,mix,+GAP_PCT=20 +BP_PCT=20)
 # errors, lost slices and commands
 $(call rc_add,errors,rc_errors,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,lost_slices,rc_lost,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,rejected,rc_rejected,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,abandon_flush,rc_abandon,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,init_busy,rc_init_busy,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,counter_wrap,rc_counter_wrap,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,cmd_busy_commit,rc_cmd_busy_commit,mix,+GAP_PCT=20 +BP_PCT=20 +BUSY_COMMIT_PCT=30)
+$(call rc_add,cmd_early,rc_cmd_early,mix,+GAP_PCT=10 +BP_PCT=20 +EARLY_CMD_PCT=100)
 
 # reset
 $(call rc_add,reset_mid,rc_mix,reset_mid,+GAP_PCT=20 +BP_PCT=20 +RESETS=3)

@@ -8,6 +8,7 @@
 #include <string.h>
 
 #include "akb_rc_figures.h"
+#include "../model/akb_rc_model.h"
 
 #ifndef M_PI
 #define M_PI 3.14159265358979323846
@@ -19,7 +20,7 @@
 #define MAX_TARGETS 1024
 #define STRAY_STREAM 255
 
-enum { LOSS_NONE, LOSS_RECORDS, LOSS_SLICE_RECORD, LOSS_ABORT, LOSS_MBCOUNT };
+enum { LOSS_NONE, LOSS_RECORDS, LOSS_SLICE_RECORD, LOSS_ABORT, LOSS_MBCOUNT, LOSS_REJECTED };
 enum { PIC_I = 0, PIC_P = 1, PIC_B = 2 };
 enum { GOP_IPPP, GOP_IBBP, GOP_INTRA };
 
@@ -187,7 +188,7 @@ static int clampi(int x, int lo, int hi)
 typedef struct {
     uint32_t pic_bits, stuffing, target;
     int64_t cpb;
-    int underflow, lost, pic_type, mean_qp;
+    int underflow, lost, invalid, aborted, pic_type, mean_qp;
 } rc_pic_report;
 
 typedef struct {
@@ -205,6 +206,7 @@ typedef struct {
     int gop_pos;
     double cplx[3];       /* bits per macroblock at QP 4 by type */
     double scene;
+    double seen_scene;    /* the level the pre-analysis last saw */
     double drift;         /* log2 of the slow change of the content */
 
     /* the open picture */
@@ -217,6 +219,10 @@ typedef struct {
 
     /* counts since the last reset */
     long requests, answers, opened, reports, live;
+
+    /* case checks */
+    long guard_beats, guard_unmet_beats, rejected, rejected_followed;
+    int picture_serial, picture_records, waited_serial, waited_records;
 
     /* figures */
     int dirty;
@@ -252,6 +258,7 @@ typedef struct {
     int8_t *qp;
     int act_sent, qp_seen, qp_done;
     int loss, dropped;
+    int picture_serial;
     int exact_qp;            /* expected QP of a constant-QP check, or -999 */
     int big;
     int64_t release;
@@ -441,7 +448,9 @@ static void start_picture(rc_stream *st)
 {
     int n = st->pic_mbs;
     int slices, roi_rate = case_int("roi_pct", 5);
+    int follows = case_int("act_follows_content", 0);
     double spread = case_int("act_spread_pct", 80) / 100.0;
+    double level = 0;
     long act_sum = 0;
 
     /* type in coding order */
@@ -458,11 +467,12 @@ static void start_picture(rc_stream *st)
 
     /* Scene cuts switch between two content levels; the drift around the
        level pulls back toward it, so that a long stream stays codable. */
-    if (rng_pct(case_int("scene_cut_pct", 3))) {
+    if (rng_pct(case_int("scene_cut_pct", 3)) || st->pic_index == case_int("cut_at", -1)) {
         double factor = case_draw("scene_cut_tenths", 30, 60) / 10.0;
         st->scene = st->scene > 1.5 ? 1.0 : factor;
     }
     st->drift = 0.9 * st->drift + 0.1 * rng_gauss();
+    if (follows) level = log2(st->scene) + st->drift;
     /* slices */
     slices = clampi(case_draw("slices", 1, 2), 1, n);
     free(st->slice_first);
@@ -489,18 +499,27 @@ static void start_picture(rc_stream *st)
     st->mb_cplx = malloc(sizeof(float) * n);
     for (int i = 0; i < n; i++) {
         double g = spread * rng_gauss();
-        st->act[i] = make_act(g + 0.2 * rng_gauss(), roi_rate, st->cfg.bit_depth);
+        st->act[i] = make_act(level + g + 0.2 * rng_gauss(), roi_rate, st->cfg.bit_depth);
         st->mb_cplx[i] = (float)(st->cplx[st->pic_type] * st->scene * pow(2.0, st->drift + 0.5 * g));
         act_sum += rc_log2(st->act[i] & 0xFFFF);
     }
     st->pic_act_valid = rng_pct(case_int("pic_act_pct", 50));
     st->pic_act = (int)(act_sum / n);
+
+    /* The pre-analysis misses a cut: its mean is taken at the level it saw
+       on the picture before. */
+    if (follows) {
+        st->pic_act = clampi(st->pic_act - (int)lround(256.0 * log2(st->scene / st->seen_scene)), 0, 8191);
+        st->seen_scene = st->scene;
+    }
     st->extra_bits = st->idr ? rng_range(200, 800) : rng_range(0, 64);
     if (rng_pct(case_int("extra_pct", 0)))
         st->extra_bits = (int)fmin((double)case_draw("extra_pct_of_rate", 20, 80) * st->cfg.rate_bits / 100.0, 0xFFFFFFF);
     st->open = 1;
     st->pic_index++;
     st->pictures_left--;
+    st->picture_serial++;
+    st->picture_records = 0;
 }
 
 static rc_slice *new_slice(int stream, rc_stream *st, int first_mb, int slice_mbs, int pic_mbs, int act_beats)
@@ -540,6 +559,7 @@ static void push_slice_request(rc_stream *st)
     s = new_slice(st->id, st, first, count, st->pic_mbs, beats);
     s->pic_type = st->pic_type;
     s->opens = i == 0;
+    s->picture_serial = st->picture_serial;
     for (int k = 0; k < beats; k++)
         s->act[k] = k < count ? st->act[first + k] : make_act(rng_gauss(), 0, 0);
     for (int k = 0; k < count; k++) s->cplx[k] = st->mb_cplx[first + k];
@@ -552,6 +572,7 @@ static void push_slice_request(rc_stream *st)
     if (st->lossy && rng_permille(case_int("lost_rate", 0))) s->loss = rng_pct(50) ? LOSS_RECORDS : LOSS_SLICE_RECORD;
     else if (rng_permille(case_int("abort_rate", 0))) s->loss = LOSS_ABORT;
     else if (rng_permille(case_int("mbcount_rate", 0))) s->loss = LOSS_MBCOUNT;
+    else if (rng_permille(case_int("rejected_rate", 0))) s->loss = LOSS_REJECTED;
 
     st->slice_index++;
     if (st->slice_index == st->slices) st->open = 0;
@@ -754,6 +775,11 @@ static void plan_actions(void)
             a->data[1] = (uint32_t)st->gen;
         }
         if (case_int("idle_between", 0)) action_push(RC_ACT_WAIT, RC_WAIT_ALL, 0);
+        if (case_int("plan_mid_picture", 0) && st->pic_index > 0) {
+            st->waited_serial = st->picture_serial;
+            st->waited_records = st->picture_records;
+            action_push(RC_ACT_WAIT, RC_WAIT_PART, st->id);
+        }
         start_picture(st);
     } else {
         if (rng_permille(case_int("abandon_rate", 0))) {
@@ -795,6 +821,7 @@ static void setup_streams(void)
         st->cplx[PIC_I] = st->cplx[PIC_P] * case_draw("i_tenths", 25, 60) / 10.0;
         st->cplx[PIC_B] = st->cplx[PIC_P] * case_draw("b_tenths", 4, 8) / 10.0;
         st->scene = 1.0;
+        st->seen_scene = 1.0;
         st->lossy = rng_pct(lossy_pct);
         any_lossy |= st->lossy;
         st->dirty = st->lossy;
@@ -909,6 +936,10 @@ static int stream_quiet(int id)
 int rc_env_wait_done(int kind, int stream)
 {
     if (kind == RC_WAIT_STREAM) return stream_quiet(stream);
+    if (kind == RC_WAIT_PART) {
+        rc_stream *st = &streams[stream];
+        return 2 * st->waited_records >= st->pic_mbs || st->live == 0;
+    }
     if (kind == RC_WAIT_RECORDS) {
         for (int i = 0; i < MAX_STREAMS; i++)
             if (requests_by_number[i] != answers_by_number[i]) return 0;
@@ -973,6 +1004,10 @@ void rc_env_on_mbqp(const uint32_t *mbqp, unsigned char last, int64_t cycle)
     if (qp_seq >= taken_seq) return;
     s = slice_at(qp_seq);
     if (s->qp_seen < s->act_beats) s->qp[s->qp_seen] = (int8_t)qp;
+    if (s->env_stream >= 0) {
+        streams[s->env_stream].guard_beats += (mbqp[1] >> 24) & 1;
+        streams[s->env_stream].guard_unmet_beats += (mbqp[1] >> 25) & 1;
+    }
 
     /* constant QP, no AQ and no region offset */
     if (s->exact_qp != -999 && s->qp_seen < s->act_beats) {
@@ -1020,6 +1055,24 @@ static uint64_t mb_record(rc_slice *s, int i)
            (uint64_t)b << 28 | (uint64_t)(rng_pct(10) ? 1 : 0) << 48;
 }
 
+/* The encoder rejected the descriptor: no packet, one slice record with
+   nothing in it */
+static uint64_t rejected_record(rc_slice *s)
+{
+    rc_stream *st = s->env_stream >= 0 ? &streams[s->env_stream] : NULL;
+    if (st) {
+        st->rejected++;
+        for (long q = rec_seq + 1; q < taken_seq; q++) {
+            rc_slice *later = slice_at(q);
+            if (later->stream == s->stream && later->opens && !later->error) {
+                st->rejected_followed++;
+                break;
+            }
+        }
+    }
+    return 2 | (uint64_t)(s->stream & 255) << 2 | 1ull << 11;
+}
+
 static uint64_t slice_record(rc_slice *s, int aborted, int mbs)
 {
     uint64_t bytes = (s->bit_sum + 7ull) / 8 + 4 + (uint64_t)rng_range(5, 30);
@@ -1039,6 +1092,11 @@ static int slice_next_record(rc_slice *s, uint64_t *rec)
     }
     k -= s->strays;
     if (s->dropped || s->loss == LOSS_RECORDS) return 0;
+    if (s->loss == LOSS_REJECTED) {
+        if (k > 0) return 0;
+        *rec = rejected_record(s);
+        return 1;
+    }
     if (s->loss == LOSS_ABORT && k == 0) {
         s->mb_sent = rng_range(0, mbs > 0 ? mbs - 1 : 0);
         s->loss = -LOSS_ABORT;
@@ -1046,6 +1104,11 @@ static int slice_next_record(rc_slice *s, uint64_t *rec)
     if (s->loss == -LOSS_ABORT) mbs = s->mb_sent;
     if (k < mbs) {
         *rec = mb_record(s, k);
+        if (s->env_stream >= 0) {
+            rc_stream *st = &streams[s->env_stream];
+            if (s->picture_serial == st->picture_serial) st->picture_records++;
+            else if (s->picture_serial == st->waited_serial) st->waited_records++;
+        }
         return 1;
     }
     if (k > mbs || s->loss == LOSS_SLICE_RECORD) return 0;
@@ -1055,13 +1118,29 @@ static int slice_next_record(rc_slice *s, uint64_t *rec)
     return 1;
 }
 
+/* With record_lag set, a macroblock's record may leave once the QPs of that
+   many later macroblocks of its slice are out, before the slice ends */
+static int record_early(rc_slice *s, int lag)
+{
+    int k = s->rec_index - s->strays, mbs = s->slice_mbs;
+    if (lag < 0 || s->dropped || s->loss == LOSS_RECORDS || s->loss == LOSS_REJECTED) return 0;
+    if (k < 0) return 1;
+    if (s->loss == LOSS_ABORT) {
+        s->mb_sent = rng_range(0, mbs > 0 ? mbs - 1 : 0);
+        s->loss = -LOSS_ABORT;
+    }
+    if (s->loss == -LOSS_ABORT) mbs = s->mb_sent;
+    return k < mbs && k + lag < s->qp_seen;
+}
+
 int rc_env_next_stat(int64_t cycle, uint32_t *rec, int *measure)
 {
+    int lag = case_int("record_lag", -1);
     now_cycle = cycle;
-    while (rec_seq < qp_seq) {
+    while (rec_seq < qp_seq || (lag >= 0 && rec_seq < taken_seq)) {
         rc_slice *s = slice_at(rec_seq);
         uint64_t r;
-        if (s->release > cycle && !s->dropped) return 0;
+        if ((rec_seq >= qp_seq || (s->release > cycle && !s->dropped)) && !record_early(s, lag)) return 0;
         if (slice_next_record(s, &r)) {
             rec[0] = (uint32_t)r;
             rec[1] = (uint32_t)(r >> 32);
@@ -1095,6 +1174,8 @@ void rc_env_on_report(const uint32_t *rpt)
     if (r->cpb & (1ll << 39)) r->cpb -= 1ll << 40;
     r->underflow = (rpt[0] >> 13) & 1;
     r->lost = (rpt[0] >> 10) & 1;
+    r->invalid = (rpt[0] >> 11) & 1;
+    r->aborted = (rpt[0] >> 12) & 1;
     r->pic_type = (rpt[0] >> 8) & 3;
     r->mean_qp = (int)((rpt[7] >> 8) & 0x7FFF) - (int)(((rpt[7] >> 22) & 1) << 15);
     if (r->lost) st->dirty = 1;
@@ -1165,6 +1246,37 @@ static void stream_figures(rc_stream *st, int min_pictures)
     free(pictures);
 }
 
+/* Points a case asks to see. Each count that must be reached fails while
+   it is zero, so a case whose point never happened fails too. */
+static void case_checks(rc_stream *st)
+{
+    int underflows = 0, lost = 0, invalid = 0;
+    for (int i = 0; i < st->log_count; i++) {
+        underflows += st->log[i].underflow;
+        lost += st->log[i].lost;
+        invalid += st->log[i].invalid;
+    }
+    if (case_int("expect.guard", 0)) {
+        rc_target_line(add_target, "guard_beats", st->id, st->guard_beats, 1, st->guard_beats >= 1);
+        rc_target_line(add_target, "guard_unmet_beats", st->id, st->guard_unmet_beats, 0, 1);
+    }
+    if (case_int("expect.no_underflow", 0))
+        rc_target_line(add_target, "underflows", st->id, underflows, 0, underflows == 0);
+    if (case_int("expect.projection", 0)) {
+        uint32_t partial, moved, over_moved;
+        rc_model_projection_counts(st->id, &partial, &moved, &over_moved);
+        rc_target_line(add_target, "plans_with_records_back", st->id, partial, 1, partial >= 1);
+        rc_target_line(add_target, "plans_moved", st->id, moved, 1, moved >= 1);
+        rc_target_line(add_target, "plans_moved_by_overshoot", st->id, over_moved, 1, over_moved >= 1);
+    }
+    if (case_int("expect.rejected", 0)) {
+        rc_target_line(add_target, "rejected_slices", st->id, st->rejected, 1, st->rejected >= 1);
+        rc_target_line(add_target, "rejected_followed", st->id, st->rejected_followed, 1, st->rejected_followed >= 1);
+        rc_target_line(add_target, "lost_pictures", st->id, lost, 0, lost == 0);
+        rc_target_line(add_target, "invalid_pictures", st->id, invalid, 0, invalid == 0);
+    }
+}
+
 const char *rc_env_target(int index)
 {
     if (target_count < 0) {
@@ -1173,6 +1285,7 @@ const char *rc_env_target(int index)
         for (int i = 0; i < stream_count; i++) {
             rc_stream *st = &streams[i];
             stream_figures(st, min_pictures);
+            case_checks(st);
             if (st->exact_checked > 0)
                 rc_target_line(add_target, "cqp_exact_misses", st->id, st->exact_failed, 0, st->exact_failed == 0);
         }

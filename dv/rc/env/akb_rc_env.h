@@ -8,7 +8,7 @@
 enum { RC_ACT_DONE = 0, RC_ACT_REQ = 1, RC_ACT_CMD = 2, RC_ACT_WAIT = 3 };
 
 /* what a wait waits for */
-enum { RC_WAIT_STREAM = 0, RC_WAIT_ALL = 1, RC_WAIT_RECORDS = 2 };
+enum { RC_WAIT_STREAM = 0, RC_WAIT_ALL = 1, RC_WAIT_RECORDS = 2, RC_WAIT_PART = 3 };
 
 /* command ops of the CMD register */
 enum { RC_OP_COMMIT = 1, RC_OP_INIT = 2, RC_OP_ABANDON = 3, RC_OP_FLUSH_ALL = 4, RC_OP_READ = 5 };

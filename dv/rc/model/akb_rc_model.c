@@ -248,6 +248,13 @@ static struct {
     char message[512];
 } model;
 
+/* Plans with a picture in flight that had records back, and those among
+   them whose target or QP differ from a plan that counts the picture at its
+   T; the scenario reports them. */
+static struct {
+    uint32_t partial, moved, over_moved;
+} projection_counts[MAX_STREAMS];
+
 static const field_spec sqp_fields[] = {
     {"qp", 0, 7},           {"error", 7, 1},     {"err_code", 8, 4},
     {"first_slice", 12, 1}, {"planned", 13, 1},  {"unmet", 14, 1},
@@ -546,6 +553,7 @@ static void free_all(void)
     free(model.epochs);
     free(model.errors);
     memset(&model, 0, sizeof model);
+    memset(projection_counts, 0, sizeof projection_counts);
 }
 
 /* Drop what no check can reach any more */
@@ -875,14 +883,12 @@ static int64_t projection(const picture *slot, const model_state *state, uint32_
     return (int64_t)snap.bits + share + slot->extra_bits + (state->NMv[t] ? state->NM[t] : 0);
 }
 
-static void compute_plan(picture *p, const rc_config *c, const model_state *state, size_t slots)
+static void compute_plan(picture *p, const rc_config *c, const model_state *state, size_t slots,
+                         int64_t inflight_target)
 {
     epoch *e = p->epoch;
     int t = p->pic_type;
-    int64_t inflight_target = 0;
 
-    for (size_t i = state->pops; i < p->index; i++)
-        inflight_target += projection(e->pictures[i], state, p->position);
     clip_range(c, t, &p->lo, &p->hi);
     p->mode = c->mode;
     p->alpha = c->alpha > 64 ? c->alpha : 64;
@@ -944,8 +950,47 @@ static void compute_plan(picture *p, const rc_config *c, const model_state *stat
         }
     }
     p->log_target_mb = rc_model_log2(p->target_mb);
-    e->lastqp[t] = p->qp;
-    e->lastv[t] = 1;
+}
+
+void rc_model_projection_counts(int stream, uint32_t *partial, uint32_t *moved, uint32_t *over_moved)
+{
+    int s = stream >= 0 && stream < MAX_STREAMS ? stream : 0;
+    *partial = projection_counts[s].partial;
+    *moved = projection_counts[s].moved;
+    *over_moved = projection_counts[s].over_moved;
+}
+
+static void plan(picture *p, const rc_config *c, const model_state *state, size_t slots)
+{
+    epoch *e = p->epoch;
+    int64_t projected = 0, targets = 0;
+    int returned = 0, over = 0;
+
+    for (size_t i = state->pops; i < p->index; i++) {
+        const picture *slot = e->pictures[i];
+        int64_t proj = projection(slot, state, p->position);
+        projected += proj;
+        targets += slot->target;
+        returned |= snapshot(slot, p->position).mbs > 0;
+        over |= proj > slot->target;
+    }
+    if (returned && (c->mode == MODE_CBR || c->mode == MODE_VBR)) {
+        uint32_t target;
+        int qp;
+        compute_plan(p, c, state, slots, targets);
+        target = p->target;
+        qp = p->qp;
+        compute_plan(p, c, state, slots, projected);
+        projection_counts[p->stream].partial++;
+        if (p->target != target || p->qp != qp) {
+            projection_counts[p->stream].moved++;
+            projection_counts[p->stream].over_moved += over;
+        }
+    } else {
+        compute_plan(p, c, state, slots, projected);
+    }
+    e->lastqp[p->pic_type] = p->qp;
+    e->lastv[p->pic_type] = 1;
     if (p->unmet)
         set_err_between(ERR_BOUND_UNMET, p->stream, p->slices[0]->edge, model.edge);
 }
@@ -1036,7 +1081,7 @@ static int resolve_plan(picture *p, int forced)
     p->position = position;
     p->cfg_gen = stream->versions[version].gen;
     p->completions = (uint16_t)count;
-    compute_plan(p, c, &e->history[count], slots);
+    plan(p, c, &e->history[count], slots);
     p->plan_done = 1;
     e->plans_done++;
     for (size_t i = p->index > 2 ? p->index - 2 : 0; i < p->index; i++)

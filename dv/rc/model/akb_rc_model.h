@@ -56,6 +56,11 @@ int rc_model_next_sqp(uint32_t *sqp);
 int rc_model_next_mbqp(uint32_t *mbqp, int *last);
 int rc_model_next_rpt(uint32_t *rpt);
 
+/* Plans of the stream made with a picture in flight that had records back,
+   those whose target or QP the returned bits moved, and those of them whose
+   picture in flight was over its target */
+void rc_model_projection_counts(int stream, uint32_t *partial, uint32_t *moved, uint32_t *over_moved);
+
 /* Fixed-point functions of the rate model */
 int32_t rc_model_log2(uint64_t value);
 uint32_t rc_model_exp2(int64_t value);

@@ -426,6 +426,15 @@ static void projection_plan(void)
     expect("proj 2 position", get(sqp, 32, 32), 9);
     expect("proj 2 completions", get(sqp, 80, 16), 1);
     expect("proj 2 target", get(sqp, 96, 32), 97840);
+
+    /* both plans saw records of a picture over its T, and both moved */
+    {
+        uint32_t partial, moved, over_moved;
+        rc_model_projection_counts(0, &partial, &moved, &over_moved);
+        expect("proj plans with records back", partial, 2);
+        expect("proj plans moved", moved, 2);
+        expect("proj plans moved by an overshoot", over_moved, 2);
+    }
 }
 
 /* CBR I picture of 8160 macroblocks, 120 a row, basic units off. With
