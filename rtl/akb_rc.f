@@ -8,6 +8,7 @@ rc/akb_rc_exp2.sv
 rc/akb_rc_inflight.sv
 rc/akb_rc_regs.sv
 rc/akb_rc_req.sv
+rc/akb_rc_div.sv
 rc/akb_rc_ctx_math.sv
 rc/akb_rc_ctx_pkg.sv
 rc/akb_rc_ctx_plan.sv
