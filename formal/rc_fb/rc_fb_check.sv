@@ -19,6 +19,8 @@ module rc_fb_check
     input logic                        record_done,
     input logic                        retire,
     input logic                        retire_skip,
+    input logic                        take_slice,
+    input rc_stat_slice_t              d_slice,
     input logic                        ifq_pop_o,
     input logic [CountW-1:0]           ifq_count_i,
     input rc_inflight_t                head,
@@ -168,6 +170,28 @@ module rc_fb_check
   end
 
   // ---------------------------------------------------------------------------
+  // Rejected slices
+  // ---------------------------------------------------------------------------
+  // A rejected record closing its picture makes an aborted job, whatever its
+  // aborted bit.
+  logic rejected_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rejected_last_q <= 1'b0;
+    end else begin
+      rejected_last_q <= retire && take_slice && head_last && d_slice.rejected;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && rejected_last_q) begin
+      assert (comp_valid_o);
+      assert (comp_o.aborted);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Settled
   // ---------------------------------------------------------------------------
   // A record is partly processed from its first retirement that does not
@@ -199,6 +223,7 @@ module rc_fb_check
   always_comb begin
     if (rst_ni) begin
       cover (retire && begun_q);
+      cover (rejected_last_q && !d_slice.aborted);
       cover (job_out && (comp_o.position == position_o + PosW'(1)));
       cover (settled_o && (last_job_q == PosW'(2)) && (done_count_o[1] == 2'd2));
     end

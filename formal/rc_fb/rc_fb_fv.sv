@@ -27,7 +27,9 @@ module rc_fb_fv
     input logic               comp_ready_i,
     input logic               comp_pending_i,
     input logic               snap_valid_i,
-    input rc_snap_req_t       snap_req_i
+    input rc_snap_req_t       snap_req_i,
+    input logic               plan_snap_take_i,
+    input rc_snap_req_t       plan_snap_req_i
 );
 
   localparam int unsigned Depth = SLICES_IN_FLIGHT;
@@ -104,6 +106,9 @@ module rc_fb_fv
   logic                        snap_ready;
   logic                        snap_rvalid;
   rc_snap_t                    snap;
+  logic                        plan_snap_ready;
+  rc_snap_t                    plan_snap;
+  logic                        plan_snap_lost;
   logic [PosW-1:0]             position;
   logic                        settled;
   logic [NUM_STREAMS-1:0][1:0] done_count;
@@ -137,6 +142,11 @@ module rc_fb_fv
       .snap_req_i        (snap_req_i),
       .snap_rvalid_o     (snap_rvalid),
       .snap_o            (snap),
+      .plan_snap_ready_o (plan_snap_ready),
+      .plan_snap_take_i  (plan_snap_take_i),
+      .plan_snap_req_i   (plan_snap_req_i),
+      .plan_snap_o       (plan_snap),
+      .plan_snap_lost_o  (plan_snap_lost),
       .position_o        (position),
       .settled_o         (settled),
       .done_count_o      (done_count),
@@ -145,6 +155,11 @@ module rc_fb_fv
       .ev_lost_o         (ev_lost),
       .idle_o            (idle)
   );
+
+  // the engine takes a plan's snapshot only when the port is free
+  always_comb begin
+    if (rst_ni) assume (!plan_snap_take_i || plan_snap_ready);
+  end
 
   // queue model: slots past the count stay zero
   always_comb begin

@@ -39,6 +39,11 @@ module akb_rc_ctx
     input  rc_comp_job_t            comp_i,
     input  logic         [PosW-1:0] fb_position_i,
     input  logic                    fb_settled_i,
+    input  logic                    snap_ready_i,
+    output logic                    snap_take_o,
+    output rc_snap_req_t            snap_req_o,
+    input  rc_snap_t                snap_i,
+    input  logic                    snap_lost_i,
     output logic                    rpt_valid_o,
     input  logic                    rpt_ready_i,
     output rc_rpt_t                 rpt_o,
@@ -56,7 +61,9 @@ module akb_rc_ctx
   localparam int unsigned AddrW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned CfgEntryW = $bits(rc_cfg_entry_t);
   localparam int unsigned ModelW = $bits(rc_model_t);
-  localparam int unsigned ModelLimitW = 512;
+  localparam int unsigned NewestW = 14 + MbW;
+  localparam int unsigned MainW = ModelW - NewestW;
+  localparam int unsigned MainLimitW = 512;
 
   stream_t engine_stream;
   logic engine_cfg_read;
@@ -104,21 +111,35 @@ module akb_rc_ctx
       .rdata_o(cfg_rdata)
   );
 
-  // A wider model word would take a third column of macros.
-  if (ModelW > ModelLimitW) begin : g_model_too_wide
-    $error("model word of %0d bits exceeds %0d", ModelW, ModelLimitW);
+  // The main word fills two 256-bit macros. The projection fields of the
+  // newest picture lead the model word and sit in a narrow table of their
+  // own, because a third wide column would be mostly empty.
+  if (MainW > MainLimitW) begin : g_model_too_wide
+    $error("model word of %0d bits exceeds %0d", MainW, MainLimitW);
   end
 
   akb_ram_sp #(
       .DEPTH(NUM_STREAMS),
-      .WIDTH(ModelW)
+      .WIDTH(MainW)
   ) u_model_table (
       .clk_i  (clk_i),
       .en_i   (model_read || model_write),
       .we_i   (model_write),
       .addr_i (AddrW'(engine_stream)),
-      .wdata_i(model_wdata),
-      .rdata_o(model_rdata)
+      .wdata_i(model_wdata[MainW-1:0]),
+      .rdata_o(model_rdata[MainW-1:0])
+  );
+
+  akb_ram_sp #(
+      .DEPTH(NUM_STREAMS),
+      .WIDTH(NewestW)
+  ) u_newest_table (
+      .clk_i  (clk_i),
+      .en_i   (model_read || model_write),
+      .we_i   (model_write),
+      .addr_i (AddrW'(engine_stream)),
+      .wdata_i(model_wdata[ModelW-1:MainW]),
+      .rdata_o(model_rdata[ModelW-1:MainW])
   );
 
   // fresh state
@@ -147,6 +168,11 @@ module akb_rc_ctx
       .comp_i            (comp_i),
       .fb_position_i     (fb_position_i),
       .fb_settled_i      (fb_settled_i),
+      .snap_ready_i      (snap_ready_i),
+      .snap_take_o       (snap_take_o),
+      .snap_req_o        (snap_req_o),
+      .snap_i            (snap_i),
+      .snap_lost_i       (snap_lost_i),
       .stream_o          (engine_stream),
       .cfg_read_o        (engine_cfg_read),
       .cfg_rdata_i       (cfg_rdata),

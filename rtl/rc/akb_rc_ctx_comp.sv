@@ -66,18 +66,18 @@ module akb_rc_ctx_comp
   localparam int unsigned MeanW = 17;
 
   // steps
-  localparam step_t CompSums = 5'd0;
-  localparam step_t CompStart = 5'd1;
-  localparam step_t CompFill = 5'd2;
-  localparam step_t CompOver = 5'd3;
-  localparam step_t CompCpb = 5'd4;
-  localparam step_t CompMean = 5'd11;
-  localparam step_t CompSlope = 5'd14;
-  localparam step_t CompObserve = 5'd17;
-  localparam step_t CompLimit = 5'd18;
-  localparam step_t CompSmooth = 5'd19;
-  localparam step_t CompModel = 5'd22;
-  localparam step_t CompOffset = 5'd23;
+  localparam step_t CompSums = 6'd0;
+  localparam step_t CompStart = 6'd1;
+  localparam step_t CompFill = 6'd2;
+  localparam step_t CompOver = 6'd3;
+  localparam step_t CompCpb = 6'd4;
+  localparam step_t CompMean = 6'd11;
+  localparam step_t CompSlope = 6'd14;
+  localparam step_t CompObserve = 6'd17;
+  localparam step_t CompLimit = 6'd18;
+  localparam step_t CompSmooth = 6'd19;
+  localparam step_t CompModel = 6'd22;
+  localparam step_t CompOffset = 6'd23;
 
   // fixed-point constants
   localparam logic [MulAW-1:0] QpToLog = MulAW'(683);

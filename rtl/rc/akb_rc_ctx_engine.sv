@@ -5,8 +5,9 @@
 // datapath over private copies with the shared LOG2, EXP2, multiplier and
 // divider, writes the model word back, and only then hands out its plan or
 // report. Completion jobs win over plans, and a plan is only taken while the
-// feedback side is settled, so its position matches the completions in the
-// model it reads.
+// feedback side is settled and can read its picture table in the same cycle,
+// so the plan's position and the snapshot of the picture in flight both
+// match the completions in the model it reads.
 module akb_rc_ctx_engine
   import akb_rc_pkg::*;
   import akb_rc_ctx_pkg::*;
@@ -25,6 +26,11 @@ module akb_rc_ctx_engine
     input  rc_comp_job_t            comp_i,
     input  logic         [PosW-1:0] fb_position_i,
     input  logic                    fb_settled_i,
+    input  logic                    snap_ready_i,
+    output logic                    snap_take_o,
+    output rc_snap_req_t            snap_req_o,
+    input  rc_snap_t                snap_i,
+    input  logic                    snap_lost_i,
 
     // stream tables
     output stream_t       stream_o,
@@ -132,6 +138,7 @@ module akb_rc_ctx_engine
   logic [BitsW-1:0] plan_target;
   logic [BitsW-1:0] plan_target_mb;
   logic [13:0] plan_log_target_mb;
+  log_t plan_log_predicted;
   logic [13:0] plan_log_pic_mbs;
   logic signed [CpbW-1:0] plan_upper_mb;
   qp_t plan_qp_lo;
@@ -169,9 +176,15 @@ module akb_rc_ctx_engine
 
   // job intake
   assign comp_ready_o = phase_q == PH_IDLE;
-  assign job_ready_o = (phase_q == PH_IDLE) && !comp_valid_i && fb_settled_i;
+  assign job_ready_o = (phase_q == PH_IDLE) && !comp_valid_i && fb_settled_i &&
+      ((job_i.kind != JOB_PLAN) || snap_ready_i);
   assign comp_take = comp_valid_i && comp_ready_o;
   assign job_take = job_valid_i && job_ready_o;
+
+  // The snapshot is taken in the plan's own cycle, from the same state as
+  // the position, and is ready when the plan steps begin.
+  assign snap_take_o = job_take && (job_i.kind == JOB_PLAN);
+  assign snap_req_o = '{stream: job_i.stream, pic_seq: job_i.last_pic_seq};
 
   // table access
   assign stream_o = stream_q;
@@ -223,6 +236,8 @@ module akb_rc_ctx_engine
       .pic_act_valid_i(pic_act_valid_q),
       .pic_mbs_i      (pic_mbs_q),
       .extra_bits_i   (extra_q),
+      .snap_i         (snap_i),
+      .snap_lost_i    (snap_lost_i),
       .base_i         (base_q),
       .act_diff_i     (act_diff_q),
       .alpha_i        (alpha),
@@ -240,6 +255,7 @@ module akb_rc_ctx_engine
       .target_o       (plan_target),
       .target_mb_o    (plan_target_mb),
       .log_target_mb_o(plan_log_target_mb),
+      .log_predicted_o(plan_log_predicted),
       .log_pic_mbs_o  (plan_log_pic_mbs),
       .upper_mb_o     (plan_upper_mb),
       .qp_lo_o        (plan_qp_lo),
@@ -488,6 +504,8 @@ module akb_rc_ctx_engine
         };
         model_next.slot_count = 2'd2;
       end
+      model_next.newest_log_target_mb = quick_q ? '0 : plan_log_target_mb;
+      model_next.newest_pic_mbs = pic_mbs_q;
     end
     model_next.types[type_index(type_q)] = type_next;
   end
@@ -505,6 +523,7 @@ module akb_rc_ctx_engine
       plan_o.target <= quick_q ? '0 : plan_target;
       plan_o.target_mb <= quick_q ? BitsW'(1) : plan_target_mb;
       plan_o.log_target_mb <= quick_q ? '0 : log_t'(plan_log_target_mb);
+      plan_o.log_predicted <= quick_q ? '0 : plan_log_predicted;
       plan_o.log_pic_mbs <= log_t'(plan_log_pic_mbs);
       plan_o.upper_mb <= quick_q ? '0 : plan_upper_mb;
       plan_o.alpha <= alpha;
@@ -570,6 +589,18 @@ module akb_rc_ctx_engine
               rst_ni)
   `AKB_ASSERT(a_slot_free, model_write_o && !comp_job_q |-> model_q.slot_count < 2'd2, clk_i,
               rst_ni)
+  `AKB_ASSERT(a_plan_one_slot,
+              phase_q == PH_PLAN && kind_q == JOB_PLAN |-> model_q.slot_count <= 2'd1, clk_i,
+              rst_ni)
+  `AKB_ASSERT(
+      a_plan_snapshot,
+      phase_q == PH_PLAN && step_q == '0 && kind_q == JOB_PLAN |-> snap_i.position == position_q,
+      clk_i, rst_ni)
+
+  `AKB_COVER(
+      c_plan_while_comp,
+      job_valid_i && (job_i.kind == JOB_PLAN) && (comp_valid_i || (phase_q != PH_IDLE && comp_job_q)),
+      clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

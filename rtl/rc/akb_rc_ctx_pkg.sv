@@ -6,7 +6,7 @@ package akb_rc_ctx_pkg;
   localparam int unsigned WideW = 44;
   localparam int unsigned LongLogW = 24;
   localparam int unsigned QcalcW = 10;
-  localparam int unsigned StepW = 5;
+  localparam int unsigned StepW = 6;
 
   // shared unit operands
   localparam int unsigned MulAW = 10;

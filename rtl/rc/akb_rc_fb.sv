@@ -7,7 +7,9 @@
 // per-stream table that is read when a slice reaches the head and written when
 // it retires, so macroblock records never touch it. A record counts into the
 // position in the same cycle as the last of its effects, and its completion
-// jobs leave through one output register that holds settled low.
+// jobs leave through one output register that holds settled low. A plan's
+// snapshot is taken in the cycle the engine takes the plan, from the state
+// that the position of that cycle counts.
 
 `include "akb_assert.svh"
 
@@ -46,6 +48,12 @@ module akb_rc_fb
     input  rc_snap_req_t snap_req_i,
     output logic         snap_rvalid_o,
     output rc_snap_t     snap_o,
+
+    output logic         plan_snap_ready_o,
+    input  logic         plan_snap_take_i,
+    input  rc_snap_req_t plan_snap_req_i,
+    output rc_snap_t     plan_snap_o,
+    output logic         plan_snap_lost_o,
 
     output logic [PosW-1:0] position_o,
     output logic            settled_o,
@@ -140,6 +148,7 @@ module akb_rc_fb
   logic load_hit;
   logic cache_hit;
   logic comp_free;
+  logic slice_aborted;
   logic mb_count_bad;
   pic_sums_t base;
   pic_sums_t sums_new;
@@ -172,6 +181,24 @@ module akb_rc_fb
   logic [PosW-1:0] snap_position_q;
   logic snap_rvalid_q;
   rc_snap_t snap_q;
+
+  // plan snapshots
+  logic plan_live_hit;
+  logic plan_stored_hit;
+  logic plan_read_q;
+  logic plan_add_q;
+  pic_seq_t plan_pic_seq_q;
+  logic plan_stream_valid_q;
+  logic plan_live_hit_q;
+  logic [BitsW-1:0] plan_live_q;
+  mb_count_t plan_live_mbs_q;
+  logic [BitsW-1:0] plan_stored_q;
+  mb_count_t plan_stored_mbs_q;
+  logic [PosW-1:0] plan_position_q;
+  logic [PosW-1:0] plan_read_position_q;
+  rc_snap_t plan_snap_q;
+  logic plan_lost_q;
+  logic plan_snap_lost_q;
 
   // outputs
   logic comp_valid_q;
@@ -294,7 +321,8 @@ module akb_rc_fb
   assign ifq_pop_o = retire;
   assign sums_ready_o = retire && need_sums;
 
-  // new picture sums of the retiring slice
+  // new picture sums of the retiring slice; a rejected slice counts as aborted
+  assign slice_aborted = d_slice.aborted || d_slice.rejected;
   assign mb_count_bad = (d_slice.mbs != head.slice_mbs);
 
   always_comb begin
@@ -309,7 +337,7 @@ module akb_rc_fb
       sums_new.lost = 1'b1;
     end else begin
       sums_new.bytes = add_sat(base.bytes, BitsW'(d_slice.bytes));
-      if (d_slice.aborted) begin
+      if (slice_aborted) begin
         sums_new.aborted = 1'b1;
       end else begin
         sums_new.bits = add_sat(base.bits, head_bits_q);
@@ -372,9 +400,25 @@ module akb_rc_fb
   assign snap_take = snap_valid_i && snap_ready_o;
   assign head_read = need_base && !base_ready && !snap_take;
 
-  assign table_en = snap_take || head_read || (retire && retire_write);
+  // A plan gets the port last, so it never delays a record or a decision.
+  // The retirement term leaves out the gates of retire, which only matter
+  // when a head load already holds the port. An abandoned head changes the
+  // sums without a record, so the plan also waits until it is gone.
+  assign plan_snap_ready_o = run_q && !d_partial_q && !snap_valid_i &&
+      !(need_base && !base_ready) && !(retire_want && retire_write) &&
+      !(head_valid && head.abandoned);
+
+  assign table_en = snap_take || plan_snap_take_i || head_read || (retire && retire_write);
   assign table_we = retire && retire_write;
-  assign table_addr = snap_take ? TableAddrW'(snap_req_i.stream) : TableAddrW'(head.stream);
+  always_comb begin
+    if (snap_take) begin
+      table_addr = TableAddrW'(snap_req_i.stream);
+    end else if (plan_snap_take_i) begin
+      table_addr = TableAddrW'(plan_snap_req_i.stream);
+    end else begin
+      table_addr = TableAddrW'(head.stream);
+    end
+  end
 
   akb_ram_sp #(
       .DEPTH(TableDepth),
@@ -467,6 +511,48 @@ module akb_rc_fb
   assign snap_rvalid_o = snap_rvalid_q;
   assign snap_o = snap_q;
 
+  // plan snapshots: the live part and the position are caught in the cycle
+  // taken, the stored part when the read returns
+  assign plan_live_hit = head_valid && !head.error && (head.stream == plan_snap_req_i.stream) &&
+      (head.pic_seq == plan_snap_req_i.pic_seq);
+  assign plan_stored_hit = plan_stream_valid_q && (table_rdata.pic_seq == plan_pic_seq_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_read_q <= 1'b0;
+      plan_add_q  <= 1'b0;
+    end else begin
+      plan_read_q <= plan_snap_take_i;
+      plan_add_q  <= plan_read_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (plan_snap_take_i) begin
+      plan_pic_seq_q      <= plan_snap_req_i.pic_seq;
+      plan_stream_valid_q <= stream_valid_all[plan_snap_req_i.stream];
+      plan_live_hit_q     <= plan_live_hit;
+      plan_live_q         <= plan_live_hit ? head_bits_q : '0;
+      plan_live_mbs_q     <= plan_live_hit ? head_mbs_q : '0;
+      plan_position_q     <= position_q;
+    end
+    if (plan_read_q) begin
+      plan_stored_q        <= plan_stored_hit ? table_rdata.bits : '0;
+      plan_stored_mbs_q    <= plan_stored_hit ? table_rdata.mbs : '0;
+      plan_lost_q          <= plan_stored_hit && table_rdata.lost;
+      plan_read_position_q <= plan_position_q;
+    end
+    if (plan_add_q) begin
+      plan_snap_q.bits     <= add_sat(plan_stored_q, plan_live_q);
+      plan_snap_q.mbs      <= count_sat(plan_stored_mbs_q, plan_live_mbs_q);
+      plan_snap_q.position <= plan_read_position_q;
+      plan_snap_lost_q     <= plan_lost_q;
+    end
+  end
+
+  assign plan_snap_o = plan_snap_q;
+  assign plan_snap_lost_o = plan_snap_lost_q;
+
   // completion jobs, position and done counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -515,7 +601,7 @@ module akb_rc_fb
     err_d = '0;
     if (retire && retire_lost && !head.synthetic) begin
       err_d[0] = '{valid: 1'b1, code: ERR_STAT_LOST, stream: head.stream};
-    end else if (retire && take_slice && !head.error && d_slice.aborted) begin
+    end else if (retire && take_slice && !head.error && slice_aborted) begin
       err_d[0] = '{valid: 1'b1, code: ERR_STAT_ABORTED, stream: head.stream};
     end else if (retire && take_slice && !head.error && mb_count_bad) begin
       err_d[0] = '{valid: 1'b1, code: ERR_STAT_MBCOUNT, stream: head.stream};
@@ -541,7 +627,7 @@ module akb_rc_fb
   assign ev_record_o = ev_record_q;
   assign ev_lost_o = ev_lost_q;
   assign idle_o = in_empty && !d_valid_q && !comp_valid_q && !snap_read_q && !snap_add_q &&
-      !snap_rvalid_q && !head_valid;
+      !snap_rvalid_q && !plan_read_q && !plan_add_q && !head_valid;
 
   // checks
   /* verilator lint_off SYNCASYNCNET */
@@ -557,6 +643,25 @@ module akb_rc_fb
   `AKB_ASSERT(a_snap_one, snap_take |-> !(snap_read_q || snap_add_q || snap_rvalid_q), clk_i,
               rst_ni)
   `AKB_ASSERT(a_base_single_source, !(load_q && head_read), clk_i, rst_ni)
+  `AKB_ASSERT(a_plan_snap_port, plan_snap_take_i |-> plan_snap_ready_o, clk_i, rst_ni)
+  `AKB_ASSERT(a_plan_snap_alone, plan_snap_take_i |-> !snap_take && !head_read && !table_we, clk_i,
+              rst_ni)
+  `AKB_ASSERT(a_plan_snap_one, plan_snap_take_i |-> !(plan_read_q || plan_add_q), clk_i, rst_ni)
+
+  `AKB_COVER(
+      c_snap_stored_live,
+      (snap_read_q && snap_stored_hit && snap_live_hit) || (plan_read_q && plan_stored_hit && plan_live_hit_q),
+      clk_i, rst_ni)
+  `AKB_COVER(c_retire_lost_head, retire && retire_skip && !d_partial_q, clk_i, rst_ni)
+  `AKB_COVER(c_retire_skipped, retire && retire_skip && d_partial_q, clk_i, rst_ni)
+  `AKB_COVER(c_retire_abandoned, retire && head.abandoned && !head.synthetic, clk_i, rst_ni)
+  `AKB_COVER(c_retire_synthetic, retire && head.synthetic, clk_i, rst_ni)
+  `AKB_COVER(c_record_stray, d_stray, clk_i, rst_ni)
+  `AKB_COVER(c_retire_aborted,
+             retire && take_slice && !head.error && d_slice.aborted && !d_slice.rejected, clk_i,
+             rst_ni)
+  `AKB_COVER(c_retire_rejected, retire && take_slice && !head.error && d_slice.rejected, clk_i,
+             rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 `ifndef AKB_NO_SVA

@@ -316,6 +316,7 @@ package akb_rc_pkg;
     logic [ActLogW-1:0] pic_act;
     mb_count_t          pic_mbs;
     logic [ExtraW-1:0]  extra_bits;
+    pic_seq_t           last_pic_seq;   // the stream's previous picture, for its snapshot
   } rc_plan_job_t;
 
   // the picture plan, akb_rc_ctx -> akb_rc_req -> akb_rc_bu
@@ -329,7 +330,8 @@ package akb_rc_pkg;
     logic [CompW-1:0]       completions;
     logic [BitsW-1:0]       target;         // T
     logic [BitsW-1:0]       target_mb;      // T_mb
-    log_t                   log_target_mb;  // LOG2(T_mb)
+    log_t                   log_target_mb;  // LOG2(T_bu), the share the issue side steers to
+    log_t                   log_predicted;  // LP, the model's bits at the plan's QP
     log_t                   log_pic_mbs;    // LOG2(pic_mbs)
     logic signed [CpbW-1:0] upper_mb;       // U_mb
     logic [9:0]             alpha;          // max(alpha, 64)
@@ -456,8 +458,13 @@ package akb_rc_pkg;
   } rc_slot_t;
 
   // the model of one stream; slot 0 is the oldest picture
+  // A plan sees at most one slot, the newest, so only the newest picture
+  // keeps the fields of its projection. They lead the word, so the rest
+  // stays in two 256-bit macros.
   typedef struct packed {
-    rc_offset_t [1:0]       offsets;      // I, B
+    logic [13:0]            newest_log_target_mb;  // LOG2(T_bu), 0 in CQP
+    mb_count_t              newest_pic_mbs;
+    rc_offset_t [1:0]       offsets;               // I, B
     rc_type_model_t [2:0]   types;
     logic signed [CpbW-1:0] cpb;
     logic signed [CpbW-1:0] debt;

@@ -58,6 +58,10 @@ module akb_rc_req
     output logic    abandon_done_o,
     input  stream_t query_stream_i,
     output logic    query_busy_o,
+    // configuration write of a COMMIT, to the queried stream, for checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    commit_write_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output rc_err_event_t err_o,
     output logic          ev_request_o,
@@ -283,7 +287,8 @@ module akb_rc_req
           pic_act_valid: req_q.pic_act_valid,
           pic_act: req_q.pic_act,
           pic_mbs: req_q.pic_mbs,
-          extra_bits: req_q.extra_bits
+          extra_bits: req_q.extra_bits,
+          last_pic_seq: pic_seq_q - 2'd1
       };
 
   assign slice_o = '{
@@ -468,6 +473,14 @@ module akb_rc_req
   `AKB_ASSERT(a_command_stable, abandon_state_q != ABANDON_IDLE |-> $stable({abandon_all_i,
                                                                              abandon_stream_i}),
               clk_i, rst_ni)
+
+  `AKB_COVER(c_inflight_full, req_state_q == REQ_DISPATCH && dispatch_allowed && !push_ready,
+             clk_i, rst_ni)
+  `AKB_COVER(c_two_picture_wait, req_state_q == REQ_WAIT && in_flight >= MaxInFlight, clk_i, rst_ni)
+  `AKB_COVER(
+      c_cmd_busy_commit,
+      commit_write_i && (32'(query_stream_i) < NUM_STREAMS) && (open_q[IdxW'(query_stream_i)] || issued_q[IdxW'(query_stream_i)] != done_count_i[IdxW'(query_stream_i)]),
+      clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
