@@ -98,6 +98,8 @@ module akb_rc_aq
     logic                    error;
     stream_t                 stream;
     logic [PosW-1:0]         position;
+    logic                    guard;
+    logic                    guard_unmet;
     qp_t                     qp_lo;
     qp_t                     qp_hi;
     logic [5:0]              aq_strength;
@@ -456,6 +458,8 @@ module akb_rc_aq
     beat_in.error       = cur_q.error;
     beat_in.stream      = cur_q.stream;
     beat_in.position    = cur_q.position;
+    beat_in.guard       = cur_q.guard;
+    beat_in.guard_unmet = cur_q.guard_unmet;
     beat_in.qp_lo       = cur_q.qp_lo;
     beat_in.qp_hi       = cur_q.qp_hi;
     beat_in.aq_strength = cur_q.aq_strength;
@@ -624,8 +628,8 @@ module akb_rc_aq
         out_last_q <= s4_q.last;
         out_q <= '{
             zero: '0,
-            guard_unmet: 1'b0,
-            guard: 1'b0,
+            guard_unmet: s4_q.guard_unmet,
+            guard: s4_q.guard,
             position: s4_q.position,
             stream: s4_q.stream,
             bu_qp: s4_q.bu_qp,

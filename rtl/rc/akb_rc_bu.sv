@@ -6,7 +6,9 @@
 // of the same stream. Every basic unit after the picture's first macroblock
 // takes a snapshot of the feedback side and runs the QP decision through a
 // short multi-cycle datapath; the log and exp work that does not need the
-// snapshot overlaps the snapshot round trip.
+// snapshot overlaps the snapshot round trip. The CPB guard solves for its QP
+// on a divider of its own, beside the projection, so both results are ready
+// in the same step.
 module akb_rc_bu
   import akb_rc_pkg::*;
 #(
@@ -33,7 +35,8 @@ module akb_rc_bu
     input  logic   bu_ready_i,
     output rc_bu_t bu_o,
 
-    output logic idle_o
+    output rc_err_event_t err_o,
+    output logic          idle_o
 );
 
   `include "akb_assert.svh"
@@ -47,6 +50,11 @@ module akb_rc_bu
   localparam int unsigned StepQpW = QpW + 3;
   localparam int unsigned LastStep = 9;
   localparam int unsigned SnapStep = 2;
+  localparam int unsigned DivStep = 3;
+  localparam int unsigned TolStep = 8;
+  localparam int unsigned GuardNumW = 26;
+  localparam int unsigned GuardDenW = 11;
+  localparam int unsigned GuardQuoW = 8;
   localparam logic signed [DeltaW-1:0] DeltaScale = DeltaW'(683);
 
   // what later slices of an open picture need
@@ -61,7 +69,8 @@ module akb_rc_bu
     logic [9:0]             alpha;
     qp_t                    qp_lo;
     qp_t                    qp_hi;
-    logic [BuSizeW-1:0]     bu_size;
+    logic [BuSizeW-1:0]     period;         // bu_size, or one row for the guard
+    logic                   guard_rows;     // units past a slice start are guard starts
     logic [2:0]             bu_step;
     logic [7:0]             bu_tol;
     logic [5:0]             aq_strength;
@@ -103,6 +112,9 @@ module akb_rc_bu
   logic first_unit_q;
   qp_t unit_qp_q;
   logic [PosW-1:0] unit_pos_q;
+  logic unit_guard_start_q;
+  logic unit_guard_q;
+  logic unit_unmet_q;
 
   logic take;
   logic forward;
@@ -140,12 +152,33 @@ module akb_rc_bu
   logic signed [WideLogW-1:0] tol_hi;
   logic signed [WideLogW-1:0] tol_lo;
   logic signed [StepQpW-1:0] q_raw_q;
+  logic lp_above;
+  logic lp_below;
   logic signed [StepQpW-1:0] q_up;
-  logic signed [StepQpW-1:0] q_up2;
   logic signed [StepQpW-1:0] q_down;
   logic signed [StepQpW-1:0] q_next;
+  logic signed [StepQpW-1:0] q_pick;
   qp_t q_clip;
   logic rate_mode;
+  logic decided;
+
+  // CPB guard
+  logic signed [CpbW:0] room_q;
+  logic room_open_q;
+  logic [13:0] log_room;
+  logic [13:0] log_room_q;
+  logic signed [GuardNumW-1:0] guard_span;
+  logic signed [GuardNumW-1:0] guard_alpha;
+  logic signed [GuardNumW-1:0] guard_base_q;
+  logic guard_div_start;
+  logic signed [GuardNumW-1:0] guard_num;
+  logic [GuardQuoW-1:0] guard_quot;
+  logic guard_div_busy;
+  logic signed [StepQpW-1:0] guard_solved;
+  logic signed [StepQpW-1:0] guard_floor;
+  logic signed [StepQpW-1:0] guard_q;
+  logic guard_unmet;
+  rc_err_event_t err_q;
 
   // response slot
   logic resp_valid_q;
@@ -194,7 +227,7 @@ module akb_rc_bu
     prog_write = prog_q;
     prog_write.qp_cur = unit_qp_q;
     prog_write.mbs_done = prog_q.mbs_done + unit_mbs_q;
-    prog_write.to_boundary = (remaining == '0) ? prog_q.bu_size : remaining;
+    prog_write.to_boundary = (remaining == '0) ? prog_q.period : remaining;
   end
 
   // plan of a first slice
@@ -204,14 +237,15 @@ module akb_rc_bu
     p.qp_base       = s.plan.qp;
     p.qp_cur        = s.plan.qp;
     p.mbs_done      = '0;
-    p.to_boundary   = s.plan.bu_size;
+    p.guard_rows    = (s.plan.bu_size == '0) && (s.plan.mode inside {MODE_CBR, MODE_VBR});
+    p.period        = p.guard_rows ? BuSizeW'(s.req.width_mbs) : s.plan.bu_size;
+    p.to_boundary   = p.period;
     p.log_target_mb = s.plan.log_target_mb;
     p.log_pic_mbs   = s.plan.log_pic_mbs;
     p.upper_mb      = s.plan.upper_mb;
     p.alpha         = s.plan.alpha;
     p.qp_lo         = s.plan.qp_lo;
     p.qp_hi         = s.plan.qp_hi;
-    p.bu_size       = s.plan.bu_size;
     p.bu_step       = s.plan.bu_step;
     p.bu_tol        = s.plan.bu_tol;
     p.aq_strength   = s.plan.aq_strength;
@@ -293,18 +327,23 @@ module akb_rc_bu
     end
 
     if (state_q == ST_START) begin
-      if (prog_q.bu_size == '0 || left_q <= MbW'(prog_q.to_boundary)) begin
+      if (prog_q.period == '0 || left_q <= MbW'(prog_q.to_boundary)) begin
         unit_mbs_q <= left_q;
       end else begin
         unit_mbs_q <= mb_count_t'(prog_q.to_boundary);
       end
-      unit_qp_q  <= prog_q.qp_base;
+      unit_qp_q <= prog_q.qp_base;
       unit_pos_q <= slice_q.plan.position;
+      unit_guard_start_q <= prog_q.guard_rows && !first_unit_q;
+      unit_guard_q <= 1'b0;
+      unit_unmet_q <= 1'b0;
     end
 
-    if (state_q == ST_DECIDE && step_q == 4'(LastStep)) begin
-      unit_qp_q  <= rate_mode ? q_clip : prog_q.qp_cur;
+    if (decided) begin
+      unit_qp_q <= rate_mode ? q_clip : prog_q.qp_cur;
       unit_pos_q <= snap_pos_q;
+      unit_guard_q <= rate_mode && over_q;
+      unit_unmet_q <= rate_mode && over_q && guard_unmet;
     end
 
     if (push && !slice_q.error) begin
@@ -358,13 +397,15 @@ module akb_rc_bu
       snap_pos_q  <= snap_i.position;
       snap_mbs_q  <= snap_i.mbs;
     end
-    rem_q <= (rem_signed < 1) ? MbW'(1) : MbW'(rem_signed);
+    rem_q  <= (rem_signed < 1) ? MbW'(1) : MbW'(rem_signed);
+    room_q <= (CpbW + 1)'(prog_q.upper_mb) - (CpbW + 1)'($signed({1'b0, snap_bits_q}));
   end
 
   // decision steps
   // Every macroblock whose record has not come back is still to be paid for.
   assign rem_signed = $signed({1'b0, prog_q.pic_mbs}) - $signed({1'b0, snap_mbs_q});
   assign rate_mode  = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
+  assign decided    = (state_q == ST_DECIDE) && (step_q == 4'(LastStep));
 
   akb_rc_log2 #(
       .IN_W(MbW)
@@ -387,29 +428,33 @@ module akb_rc_bu
 
   assign tol_hi = WideLogW'(prog_q.log_target_mb) + WideLogW'($signed({1'b0, prog_q.bu_tol}));
   assign tol_lo = WideLogW'(prog_q.log_target_mb) - WideLogW'($signed({1'b0, prog_q.bu_tol}));
-  assign q_up   = StepQpW'(prog_q.qp_cur) + StepQpW'($signed({1'b0, prog_q.bu_step}));
-  assign q_up2  = StepQpW'(prog_q.qp_cur) + StepQpW'($signed({1'b0, prog_q.bu_step, 1'b0}));
+  assign lp_above = $signed({8'd0, lp_q}) > tol_hi;
+  assign lp_below = $signed({8'd0, lp_q}) < tol_lo;
+  assign q_up = StepQpW'(prog_q.qp_cur) + StepQpW'($signed({1'b0, prog_q.bu_step}));
   assign q_down = StepQpW'(prog_q.qp_cur) - StepQpW'($signed({1'b0, prog_q.bu_step}));
 
   always_comb begin
-    if (over_q) begin
-      q_next = q_up2;
-    end else if ($signed({8'd0, lp_q}) > tol_hi) begin
+    if (unit_guard_start_q) begin
+      q_next = StepQpW'(prog_q.qp_cur);
+    end else if (lp_above) begin
       q_next = q_up;
-    end else if ($signed({8'd0, lp_q}) < tol_lo) begin
+    end else if (lp_below) begin
       q_next = q_down;
     end else begin
       q_next = StepQpW'(prog_q.qp_cur);
     end
   end
 
+  // The guard's QP comes straight from the divider in the last step.
+  assign q_pick = over_q ? guard_q : q_raw_q;
+
   always_comb begin
-    if (q_raw_q < StepQpW'(prog_q.qp_lo)) begin
+    if (q_pick < StepQpW'(prog_q.qp_lo)) begin
       q_clip = prog_q.qp_lo;
-    end else if (q_raw_q > StepQpW'(prog_q.qp_hi)) begin
+    end else if (q_pick > StepQpW'(prog_q.qp_hi)) begin
       q_clip = prog_q.qp_hi;
     end else begin
-      q_clip = QpW'(q_raw_q);
+      q_clip = QpW'(q_pick);
     end
   end
 
@@ -439,6 +484,77 @@ module akb_rc_bu
     end
   end
 
+  // CPB guard
+  // The divider gives DIVR(6 * (ls0 - LOG2(room)), alpha) + 128 from
+  // (12 * (ls0 - LOG2(room)) + 257 * alpha) / (2 * alpha), so the clamp of
+  // DIVR becomes the divider's own floor at zero and saturation at 255.
+  akb_rc_log2 #(
+      .IN_W(CpbW)
+  ) u_log_room (
+      .x_i  (CpbW'(room_q)),
+      .log_o(log_room)
+  );
+
+  // 12 * (LOG2(Tmb) - LOG2(pic_mbs)) + 257 * alpha, once a unit
+  assign guard_span = GuardNumW'(prog_q.log_target_mb) - GuardNumW'(prog_q.log_pic_mbs);
+  assign guard_alpha = GuardNumW'($signed({1'b0, prog_q.alpha}));
+
+  assign guard_div_start = (state_q == ST_DECIDE) && (step_q == 4'(DivStep)) && rate_mode;
+  assign guard_num = guard_base_q + (GuardNumW'(log_rem_q) <<< 3) + (GuardNumW'(log_rem_q) <<< 2) -
+      (GuardNumW'(log_room_q) <<< 3) - (GuardNumW'(log_room_q) <<< 2);
+
+  akb_rc_div #(
+      .DIV_NUM_W(GuardNumW),
+      .DIV_DEN_W(GuardDenW),
+      .DIV_QUO_W(GuardQuoW)
+  ) u_guard_div (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(guard_div_start),
+      .long_i (1'b1),
+      .num_i  (guard_num),
+      .den_i  ({prog_q.alpha, 1'b0}),
+      .quot_o (guard_quot),
+      .busy_o (guard_div_busy)
+  );
+
+  assign guard_solved = StepQpW'(prog_q.qp_base) + $signed({2'b00, guard_quot}) - StepQpW'(128);
+  assign guard_floor  = StepQpW'(prog_q.qp_cur) + StepQpW'(1);
+
+  always_comb begin
+    if (!room_open_q) begin
+      guard_q = StepQpW'(51);
+    end else if (guard_solved < guard_floor) begin
+      guard_q = guard_floor;
+    end else begin
+      guard_q = guard_solved;
+    end
+  end
+  assign guard_unmet = !room_open_q || (guard_q > StepQpW'(prog_q.qp_hi));
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_START) begin
+      guard_base_q <= (guard_span <<< 3) + (guard_span <<< 2) + (guard_alpha <<< 8) + guard_alpha;
+    end
+    if (state_q == ST_DECIDE && step_q == 4'(SnapStep)) begin
+      log_room_q  <= log_room;
+      room_open_q <= room_q > 0;
+    end
+  end
+
+  // unmet guard error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q.valid  <= decided && rate_mode && over_q && guard_unmet;
+      err_q.code   <= ERR_BOUND_UNMET;
+      err_q.stream <= slice_q.req.stream;
+    end
+  end
+
+  assign err_o = err_q;
+
   // basic-unit entry
   always_comb begin
     bu_o = '0;
@@ -458,6 +574,8 @@ module akb_rc_bu
       bu_o.mbs = unit_mbs_q;
       bu_o.qp = unit_qp_q;
       bu_o.position = unit_pos_q;
+      bu_o.guard = unit_guard_q;
+      bu_o.guard_unmet = unit_unmet_q;
       bu_o.qp_lo = prog_q.qp_lo;
       bu_o.qp_hi = prog_q.qp_hi;
       bu_o.aq_strength = prog_q.aq_strength;
@@ -525,10 +643,30 @@ module akb_rc_bu
       (state_q == ST_PUSH) && !slice_q.error |-> (unit_mbs_q != '0) && (unit_mbs_q <= left_q),
       clk_i, rst_ni)
   `AKB_ASSERT(a_decision_bound, (state_q == ST_DECIDE) |-> (step_q <= 4'(LastStep)), clk_i, rst_ni)
+  `AKB_ASSERT(a_guard_quotient_ready, decided && rate_mode |-> !guard_div_busy, clk_i, rst_ni)
   `AKB_ASSERT(
       a_unit_qp_range,
       bu_valid_o && !slice_q.error && rate_mode |-> (bu_o.qp >= prog_q.qp_lo) && (bu_o.qp <= prog_q.qp_hi),
       clk_i, rst_ni)
+
   /* verilator lint_on SYNCASYNCNET */
+
+`ifndef AKB_NO_SVA
+  // outcome of each decision
+  logic tolerance;
+  logic guarded;
+  assign tolerance = (state_q == ST_DECIDE) && (step_q == 4'(TolStep)) && rate_mode && !over_q &&
+      !unit_guard_start_q;
+  assign guarded = decided && rate_mode && over_q;
+
+  /* verilator lint_off SYNCASYNCNET */
+  `AKB_COVER(c_bu_hold, tolerance && !lp_above && !lp_below, clk_i, rst_ni)
+  `AKB_COVER(c_bu_up, tolerance && lp_above, clk_i, rst_ni)
+  `AKB_COVER(c_bu_down, tolerance && lp_below, clk_i, rst_ni)
+  `AKB_COVER(c_bu_guard, guarded, clk_i, rst_ni)
+  `AKB_COVER(c_bu_guard_unmet, guarded && guard_unmet, clk_i, rst_ni)
+  `AKB_COVER(c_bu_guard_start, decided && unit_guard_start_q, clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

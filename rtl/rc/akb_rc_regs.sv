@@ -53,6 +53,7 @@ module akb_rc_regs
     // errors, events and status
     input rc_err_event_t                                  err_req_i,
     input rc_err_event_t                                  err_ctx_i,
+    input rc_err_event_t                                  err_bu_i,
     input rc_err_event_t                                  err_aq_i,
     input rc_err_event_t [                           1:0] err_fb_i,
     input logic                                           ev_request_i,
@@ -67,7 +68,7 @@ module akb_rc_regs
 );
 
   localparam int unsigned NumCounters = 7;
-  localparam int unsigned NumErrSources = 6;
+  localparam int unsigned NumErrSources = 7;
   localparam int unsigned IfqCountW = $clog2(SLICES_IN_FLIGHT + 1);
   // per-stream flops are indexed with the stream number cut to their size
   localparam int unsigned IdxW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
@@ -359,6 +360,7 @@ module akb_rc_regs
     err_fb_i[1],
     err_fb_i[0],
     err_aq_i,
+    err_bu_i,
     err_ctx_i,
     err_req_i
   };
@@ -534,7 +536,7 @@ module akb_rc_regs
   `AKB_ASSERT(a_abandon_held, abandon_valid_o && !abandon_done_i |=> abandon_valid_o && $stable
                               ({abandon_all_o, abandon_stream_o}), clk_i, rst_ni)
   `AKB_ASSERT(a_done_when_asked, abandon_done_i |-> abandon_valid_o, clk_i, rst_ni)
-  `AKB_ASSERT_KNOWN(a_err_known, {err_req_i.valid, err_ctx_i.valid, err_aq_i.valid,
+  `AKB_ASSERT_KNOWN(a_err_known, {err_req_i.valid, err_ctx_i.valid, err_bu_i.valid, err_aq_i.valid,
                                   err_fb_i[0].valid, err_fb_i[1].valid}, clk_i, rst_ni)
   `AKB_ASSERT(a_first_err_valid, first_err_q.valid == (err_q != '0), clk_i, rst_ni)
   `AKB_ASSERT(a_irq_follows_err, irq_o == |(err_q & irq_en_q), clk_i, rst_ni)
