@@ -7,7 +7,8 @@
 // either stream closes the packet at once, and akb_assembler_discard then
 // drops each stream up to the slice's own terminal token. Macroblock records
 // leave at each mark, and the slice record once the packet's last beat has
-// left.
+// left. A descriptor that the ingress rejected reaches us as a mark between
+// packets and makes its slice record there, with no packet.
 module akb_assembler
   import akb_pkg::*;
   import akb_assembler_pkg::*;
@@ -31,6 +32,7 @@ module akb_assembler
     output logic                     stat_axis_tvalid_o,
     input  logic                     stat_axis_tready_i,
     output logic                     slice_done_o,
+    output logic                     slice_closed_o,
     output logic                     mb_done_o,
     output logic                     idle_o
 );
@@ -69,6 +71,9 @@ module akb_assembler
   logic mark_skip;
   logic [MbBitsW-1:0] mark_bits;
   logic [TagW-1:0] tag;
+  logic reject;
+  logic reject_record;
+  logic [TagW-1:0] reject_tag;
 
   logic info_push;
   logic info_ready;
@@ -126,6 +131,9 @@ module akb_assembler
       .mark_skip_o      (mark_skip),
       .mark_bits_o      (mark_bits),
       .tag_o            (tag),
+      .reject_record_o  (reject_record),
+      .reject_o         (reject),
+      .reject_tag_o     (reject_tag),
       .idle_o           (front_idle)
   );
 
@@ -302,7 +310,8 @@ module akb_assembler
   // ---------------------------------------------------------------------------
   // The last beat of a slice waits while the sideband still holds a record.
   // Nothing else can fill the sideband meanwhile, because macroblock marks
-  // wait for every packet end to leave, so the hold never drops a valid.
+  // and rejected descriptors wait for every packet end to leave, so the hold
+  // never drops a valid.
   logic hold;
   logic beat_fire;
   logic slice_record;
@@ -339,6 +348,7 @@ module akb_assembler
   end
 
   assign slice_done_o = slice_done_q;
+  assign slice_closed_o = (info_pop && info_head.slice) || reject;
   assign mb_done_o = mb_done_q;
 
   // statistics sideband
@@ -361,6 +371,10 @@ module akb_assembler
           info_head.tag,
           STAT_SLICE
         };
+      end else if (reject_record) begin
+        // rejected, no bytes and no macroblocks
+        stat_valid_q <= 1'b1;
+        stat_data_q  <= {6'd0, 18'd0, 24'd0, 4'd0, 1'b1, 1'b0, reject_tag, STAT_SLICE};
       end else if (mb_record) begin
         stat_valid_q <= 1'b1;
         stat_data_q  <= {15'd0, mark_skip, mark_bits, mark_addr, tag, STAT_MB};
@@ -396,7 +410,14 @@ module akb_assembler
   `AKB_ASSERT(a_res_len, res_valid_i && res_i.kind == RES_BITS |-> res_i.len <= 7'd64, clk_i,
               rst_ni)
   `AKB_ASSERT(a_last_has_info, beat_valid && beat_out.last |-> info_valid, clk_i, rst_ni)
+  `AKB_ASSERT(a_reject_not_discarded,
+              discard_cmd_pop && cmd_i.kind == CMD_MB_MARK |-> !cmd_i.data[CmdMarkRejectBit],
+              clk_i, rst_ni)
+  `AKB_ASSERT(a_reject_record_alone,
+              reject_record |-> !slice_record && !mb_record && info_empty && !stat_valid_q, clk_i,
+              rst_ni)
   `AKB_COVER(c_hold, hold, clk_i, rst_ni)
+  `AKB_COVER(c_stat_rejected, reject_record, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

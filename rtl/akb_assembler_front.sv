@@ -4,6 +4,8 @@
 // take the coder's words instead, turning both into bit items for the
 // accumulator. Each macroblock mark (in CABAC slices each coder macroblock
 // end) makes a statistics record, and a NAL end or abort closes the packet.
+// A descriptor rejected by the ingress arrives as a mark outside any packet
+// and makes only its slice record.
 // An abort in either stream sets the discard control going, and a CABAC slice
 // end waits for the cabac_zero_word count before the packet closes.
 
@@ -60,6 +62,9 @@ module akb_assembler_front
     output logic                       mark_skip_o,
     output logic         [MbBitsW-1:0] mark_bits_o,
     output logic         [   TagW-1:0] tag_o,
+    output logic                       reject_record_o,
+    output logic                       reject_o,
+    output logic         [   TagW-1:0] reject_tag_o,
 
     output logic idle_o
 );
@@ -95,6 +100,8 @@ module akb_assembler_front
   logic res_pop;
   logic mb_record;
   logic mb_done;
+  logic reject;
+  logic reject_record;
   logic header_end;
   logic mark_ok;
   logic [MbAddrW-1:0] mark_addr;
@@ -144,6 +151,8 @@ module akb_assembler_front
     emit = 1'b0;
     mb_record = 1'b0;
     mb_done = 1'b0;
+    reject = 1'b0;
+    reject_record = 1'b0;
     header_end = 1'b0;
     pcm_flush = 1'b0;
     info_push = 1'b0;
@@ -304,6 +313,14 @@ module akb_assembler_front
             // end of the slice header: the count of the first macroblock starts here
             cmd_pop = 1'b1;
             header_end = 1'b1;
+          end else if (cmd_i.data[CmdMarkRejectBit]) begin
+            // Its record waits for every older record to leave, as a
+            // macroblock record does.
+            if (!stat_en_i || (!stat_valid_i && info_empty_i)) begin
+              cmd_pop = 1'b1;
+              reject = 1'b1;
+              reject_record = stat_en_i;
+            end
           end else if (mark_ok) begin
             cmd_pop   = 1'b1;
             mb_done   = 1'b1;
@@ -424,6 +441,9 @@ module akb_assembler_front
   assign mark_skip_o = mark_skip;
   assign mark_bits_o = mark_bits;
   assign tag_o = tag_q;
+  assign reject_o = reject;
+  assign reject_record_o = reject_record;
+  assign reject_tag_o = cmd_i.data[15:8];
 
   assign info_o = '{
           tag: tag_q,
@@ -487,6 +507,10 @@ module akb_assembler_front
   `AKB_ASSERT(a_item_room, emit |-> item_ready_i, clk_i, rst_ni)
   `AKB_ASSERT(a_info_room, info_push |-> info_ready_i, clk_i, rst_ni)
   `AKB_ASSERT(a_no_mark_record_ahead, mb_record |-> info_empty_i && !stat_valid_i, clk_i, rst_ni)
+  `AKB_ASSERT(a_no_reject_record_ahead, reject_record |-> info_empty_i && !stat_valid_i, clk_i,
+              rst_ni)
+  `AKB_ASSERT(a_reject_outside_packet, reject |-> !in_packet_q && !splice_q && !emit && !mb_done,
+              clk_i, rst_ni)
   `AKB_ASSERT(
       a_cabac_mark_paired,
       res_pop && splice_q && packet_cabac_q && res_i.kind == RES_MB_END && !discarding_res_i |-> cmd_i.kind == CMD_MB_MARK && !cmd_i.data[CmdMarkHeaderBit] && cmd_i.data[MbAddrW-1:0] == res_i.data[MbAddrW-1:0],

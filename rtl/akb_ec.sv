@@ -79,6 +79,7 @@ module akb_ec
   err_event_t                   ingress_err;
   err_event_t                   coder_err;
   logic                         ev_slice;
+  logic                         slice_closed;
   logic                         ev_mb;
 
   // residual path
@@ -525,6 +526,7 @@ module akb_ec
       .stat_axis_tvalid_o(stat_axis_tvalid_o),
       .stat_axis_tready_i(stat_axis_tready_i),
       .slice_done_o      (ev_slice),
+      .slice_closed_o    (slice_closed),
       .mb_done_o         (ev_mb),
       .idle_o            (asm_idle)
   );
@@ -606,5 +608,29 @@ module akb_ec
               rst_n)
   `AKB_ASSERT(m_axis_full_unless_last,
               m_axis_tvalid_o && !m_axis_tlast_o |-> m_axis_tkeep_o == 8'hFF, clk_i, rst_n)
+
+  // Every slice start or rejection that the ingress sends is closed exactly
+  // once by the assembler, where the slice record is made.
+`ifndef AKB_NO_SVA
+  localparam int unsigned SvaSlicesW = 8;
+
+  logic                  sva_slice_open;
+  logic [SvaSlicesW-1:0] sva_slices_q;
+
+  assign sva_slice_open = hdr_tok_in_valid && hdr_tok_in_ready &&
+      (hdr_tok_in.kind == HTOK_SLICE_START || hdr_tok_in.kind == HTOK_REJECT);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_slices_q <= '0;
+    end else begin
+      sva_slices_q <= sva_slices_q + SvaSlicesW'(sva_slice_open) - SvaSlicesW'(slice_closed);
+    end
+  end
+
+  `AKB_ASSERT(slice_closed_once, slice_closed |-> sva_slices_q != '0, clk_i, rst_n)
+  `AKB_ASSERT(slices_bounded, !(&sva_slices_q), clk_i, rst_n)
+  `AKB_ASSERT(idle_no_open_slice, block_idle |-> sva_slices_q == '0, clk_i, rst_n)
+`endif
 
 endmodule

@@ -127,6 +127,11 @@ module akb_hdr_writer_field
         field.cmd.data[CmdMarkSkipBit] = kind_i == HTOK_SKIP;
         field.cmd.data[CmdMarkLastBit] = last_i;
       end
+      IT_REJECT: begin
+        field = field_cmd(CMD_MB_MARK, '0);
+        field.cmd.data[15:8] = entry_i[15:8];
+        field.cmd.data[CmdMarkRejectBit] = 1'b1;
+      end
       IT_END: begin
         field = field_cmd(abort_i ? CMD_NAL_ABORT : CMD_NAL_END, '0);
         if (!ps_i) begin

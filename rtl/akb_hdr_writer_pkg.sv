@@ -48,6 +48,7 @@ package akb_hdr_writer_pkg;
     IT_QP_DELTA,
     IT_SPLICE,
     IT_MARK,
+    IT_REJECT,
     IT_END
   } item_e;
 

@@ -155,6 +155,7 @@ module akb_hdr_writer_plan
         plan[IT_MARK] = 1'b1;
       end
       HTOK_END:      plan[IT_END] = 1'b1;
+      HTOK_REJECT:   plan[IT_REJECT] = 1'b1;
       default:       plan = '0;
     endcase
   end
@@ -201,10 +202,12 @@ module akb_hdr_writer_plan
 
   // The disable iff of each property reads the reset synchronously.
   /* verilator lint_off SYNCASYNCNET */
-  `AKB_ASSERT(tok_kind_legal, head_valid_i |-> head.kind <= HTOK_END, clk_i, rst_ni)
+  `AKB_ASSERT(tok_kind_legal, head_valid_i |-> head.kind <= HTOK_REJECT, clk_i, rst_ni)
   `AKB_ASSERT(slice_start_outside_slice,
               head_valid_i && head.kind == HTOK_SLICE_START |-> !in_slice_q, clk_i, rst_ni)
   `AKB_ASSERT(ps_start_outside_slice, head_valid_i && head.kind == HTOK_PS_START |-> !in_slice_q,
+              clk_i, rst_ni)
+  `AKB_ASSERT(reject_outside_slice, head_valid_i && head.kind == HTOK_REJECT |-> !in_slice_q,
               clk_i, rst_ni)
   `AKB_ASSERT(
       mb_after_tail,

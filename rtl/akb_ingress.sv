@@ -112,6 +112,7 @@ module akb_ingress
   logic         [     MbDimW-1:0]                       s1_col;
   logic                                                 s1_slot;
   logic                                                 s1_ctx;
+  logic         [       TagW-1:0]                       s1_tag;
   mb_dec_t                                              s1_dec;
   body_pos_t                                            s1_pos;
   logic                                                 s1_err;
@@ -246,6 +247,7 @@ module akb_ingress
       .pic_size_o     (s1_pic_size),
       .slot_o         (s1_slot),
       .ctx_o          (s1_ctx),
+      .tag_o          (s1_tag),
       .mb_addr_o      (s1_mb_addr),
       .col_o          (s1_col),
       .dec_o          (s1_dec),
@@ -279,6 +281,7 @@ module akb_ingress
       .mb_last_i          (s1_mb_last),
       .in_slice_i         (s1_in_slice),
       .ctx_i              (s1_ctx),
+      .tag_i              (s1_tag),
       .slot_i             (s1_slot),
       .col_i              (s1_col),
       .mb_addr_i          (s1_mb_addr),
@@ -346,5 +349,30 @@ module akb_ingress
   `AKB_ASSERT(a_write_free, store_wr_en_o |-> !slot_busy_i[store_wr_slot_o], clk_i, rst_ni)
   `AKB_ASSERT_KNOWN(a_store_known, {store_wr_en_o, store_commit_o}, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
+
+  // one slice start or rejection per descriptor taken
+`ifndef AKB_NO_SVA
+  logic       sva_taken;
+  logic       sva_answered;
+  logic [1:0] sva_open_q;
+
+  assign sva_taken = s0_fwd && (s0_beat.cls == BEAT_DESC0);
+  assign sva_answered = hdr_tok_valid_o && hdr_tok_ready_i &&
+      (hdr_tok_o.kind == HTOK_SLICE_START || hdr_tok_o.kind == HTOK_REJECT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_open_q <= '0;
+    end else begin
+      sva_open_q <= sva_open_q + 2'(sva_taken) - 2'(sva_answered);
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */
+  `AKB_ASSERT(a_descriptor_answered, sva_answered |-> sva_open_q != '0, clk_i, rst_ni)
+  `AKB_ASSERT(a_descriptors_open, sva_open_q <= 2'(NumSliceCtx), clk_i, rst_ni)
+  `AKB_ASSERT(a_idle_no_descriptor, idle_o |-> sva_open_q == '0, clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

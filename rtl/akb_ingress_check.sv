@@ -43,6 +43,7 @@ module akb_ingress_check
     output logic        [MbAddrW-1:0]                       pic_size_o,
     output logic                                            slot_o,
     output logic                                            ctx_o,
+    output logic        [   TagW-1:0]                       tag_o,
     output logic        [MbAddrW-1:0]                       mb_addr_o,
     output logic        [ MbDimW-1:0]                       col_o,
     output mb_dec_t                                         dec_o,
@@ -278,6 +279,7 @@ module akb_ingress_check
   assign pic_size_o      = s1_pic_size_q;
   assign slot_o          = s1_slot_q;
   assign ctx_o           = s1_ctx_q;
+  assign tag_o           = s1_tag_q;
   assign mb_addr_o       = s1_mb_addr_q;
   assign col_o           = s1_col_q;
   assign dec_o           = s1_dec_q;

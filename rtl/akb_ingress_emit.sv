@@ -26,6 +26,7 @@ module akb_ingress_emit
     input  logic                                          mb_last_i,
     input  logic                                          in_slice_i,
     input  logic                                          ctx_i,
+    input  logic      [   TagW-1:0]                       tag_i,
     input  logic                                          slot_i,
     input  logic      [ MbDimW-1:0]                       col_i,
     input  logic      [MbAddrW-1:0]                       mb_addr_i,
@@ -77,7 +78,8 @@ module akb_ingress_emit
     EV_ENTRIES,
     EV_SLICE_START,
     EV_MB,
-    EV_ABORT
+    EV_ABORT,
+    EV_REJECT
   } event_e;
 
   logic                                               adv;
@@ -98,6 +100,7 @@ module akb_ingress_emit
   logic                                               ev_end_q;
   logic                                               ev_abort_q;
   logic                                               ev_last_q;
+  logic         [   TagW-1:0]                         ev_tag_q;
   logic         [InBeatW-1:0]                         ev_data_q;
   mb_desc_t                                           desc_q;
   logic                                               mb_skip_q;
@@ -140,13 +143,15 @@ module akb_ingress_emit
       ev_end_q   <= 1'b0;
       ev_abort_q <= 1'b0;
       ev_last_q  <= 1'b0;
+      ev_tag_q   <= '0;
     end else if (adv) begin
       ev_q <= EV_NONE;
       if (beat_valid_i) begin
         unique case (cls_i)
           BEAT_PS_HDR: ev_q <= beat_err_i ? EV_NONE : EV_PS_START;
           BEAT_PS_ENTRY, BEAT_TAIL: ev_q <= EV_ENTRIES;
-          BEAT_DESC1: ev_q <= beat_err_i ? EV_NONE : EV_SLICE_START;
+          BEAT_DESC0: ev_q <= beat_err_i ? EV_REJECT : EV_NONE;
+          BEAT_DESC1: ev_q <= beat_err_i ? EV_REJECT : EV_SLICE_START;
           BEAT_MB_HDR, BEAT_MB_BODY: begin
             if (beat_err_i) begin
               ev_q <= EV_ABORT;
@@ -163,6 +168,7 @@ module akb_ingress_emit
         ev_end_q   <= !beat_err_i && ent_last_i && (cls_i == BEAT_PS_ENTRY);
         ev_abort_q <= beat_err_i;
         ev_last_q  <= last_i;
+        ev_tag_q   <= tag_i;
       end
     end
   end
@@ -285,6 +291,7 @@ module akb_ingress_emit
         hdr_total = 3'd1;
         res_total = 2'(!ev_ps_q);
       end
+      EV_REJECT: hdr_total = 3'd1;
       default: ;
     endcase
   end
@@ -328,6 +335,10 @@ module akb_ingress_emit
         hdr_tok_o.entry = ev_data_q[EntryW-1:0];
       end
       EV_SLICE_START: hdr_tok_o.kind = HTOK_SLICE_START;
+      EV_REJECT: begin
+        hdr_tok_o.kind  = HTOK_REJECT;
+        hdr_tok_o.entry = EntryW'({ev_tag_q, 8'd0});
+      end
       EV_ENTRIES: begin
         if (hdr_step_q < ev_nent_q) begin
           hdr_tok_o.kind  = HTOK_ENTRY;
@@ -407,6 +418,11 @@ module akb_ingress_emit
   `AKB_ASSERT_HANDSHAKE(a_res_tok_hold, res_tok_valid_o, res_tok_ready_i, res_tok_o, clk_i, rst_ni)
   `AKB_ASSERT(a_commit_once, store_commit_o |=> !store_commit_o || !$past(stall), clk_i, rst_ni)
   `AKB_ASSERT(a_nbr_write_mb, nbr_wr_o |-> !stall, clk_i, rst_ni)
+  `AKB_ASSERT(
+      a_reject_per_descriptor,
+      adv && beat_valid_i && beat_err_i && (cls_i == BEAT_DESC0 || cls_i == BEAT_DESC1) |=> ev_q == EV_REJECT,
+      clk_i, rst_ni)
+  `AKB_ASSERT(a_reject_header_only, ev_q == EV_REJECT |-> !res_tok_valid_o, clk_i, rst_ni)
   `AKB_ASSERT_KNOWN(a_tok_valid_known, {hdr_tok_valid_o, res_tok_valid_o, store_commit_o}, clk_i,
                     rst_ni)
   /* verilator lint_on SYNCASYNCNET */

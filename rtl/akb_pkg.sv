@@ -278,7 +278,8 @@ package akb_pkg;
     HTOK_SLICE_START = 3'd2,  // ctx names the slice context
     HTOK_MB          = 3'd3,  // coded macroblock in slot
     HTOK_SKIP        = 3'd4,  // skipped macroblock, no slot
-    HTOK_END         = 3'd5   // terminal token of a record; abort set when aborted
+    HTOK_END         = 3'd5,  // terminal token of a record; abort set when aborted
+    HTOK_REJECT      = 3'd6   // descriptor rejected in its fixed beats: entry[15:8] stream tag
   } hdr_tok_kind_e;
 
   typedef struct packed {
@@ -329,7 +330,9 @@ package akb_pkg;
   // CMD_MB_MARK: data[17:0] macroblock address, data[18] skipped, data[19] last,
   //   data[20] end of the slice header (no macroblock, no statistics record);
   //   in a CABAC slice a macroblock mark waits in the queue during the splice
-  //   and is taken with the coder's RES_MB_END of the same macroblock
+  //   and is taken with the coder's RES_MB_END of the same macroblock;
+  //   data[21] a rejected descriptor outside any packet, data[15:8] its stream
+  //   tag (slice record only)
   // CMD_NAL_END: data[17:0] macroblock count of the slice, data[44:32] RawMbBits
   //   (both for the CABAC padding)
   // CMD_BITS with splice set: after the bits, splice the coder's words up to its
@@ -352,6 +355,7 @@ package akb_pkg;
   localparam int unsigned CmdMarkSkipBit = 18;
   localparam int unsigned CmdMarkLastBit = 19;
   localparam int unsigned CmdMarkHeaderBit = 20;
+  localparam int unsigned CmdMarkRejectBit = 21;
 
   // ---------------------------------------------------------------------------
   // Coder stream to the assembler (CAVLC coder or arithmetic coder)
