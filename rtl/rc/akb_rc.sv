@@ -150,6 +150,11 @@ module akb_rc
   rc_comp_job_t comp;
   logic [PosW-1:0] fb_position;
   logic fb_settled;
+  logic plan_snap_ready;
+  logic plan_snap_take;
+  rc_snap_req_t plan_snap_req;
+  rc_snap_t plan_snap;
+  logic plan_snap_lost;
   logic rpt_push_valid;
   logic rpt_push_ready;
   rc_rpt_t rpt_push;
@@ -270,6 +275,7 @@ module akb_rc
       .abandon_done_o   (abandon_done),
       .query_stream_i   (query_stream),
       .query_busy_o     (query_busy),
+      .commit_write_i   (reg_cfg_gnt && reg_cfg_we),
       .err_o            (err_req),
       .ev_request_o     (ev_request),
       .idle_o           (idle_req)
@@ -300,6 +306,11 @@ module akb_rc
       .comp_i            (comp),
       .fb_position_i     (fb_position),
       .fb_settled_i      (fb_settled),
+      .snap_ready_i      (plan_snap_ready),
+      .snap_take_o       (plan_snap_take),
+      .snap_req_o        (plan_snap_req),
+      .snap_i            (plan_snap),
+      .snap_lost_i       (plan_snap_lost),
       .rpt_valid_o       (rpt_push_valid),
       .rpt_ready_i       (rpt_push_ready),
       .rpt_o             (rpt_push),
@@ -444,6 +455,11 @@ module akb_rc
       .snap_req_i        (snap_req),
       .snap_rvalid_o     (snap_rvalid),
       .snap_o            (snap),
+      .plan_snap_ready_o (plan_snap_ready),
+      .plan_snap_take_i  (plan_snap_take),
+      .plan_snap_req_i   (plan_snap_req),
+      .plan_snap_o       (plan_snap),
+      .plan_snap_lost_o  (plan_snap_lost),
       .position_o        (fb_position),
       .settled_o         (fb_settled),
       .done_count_o      (done_count),
