@@ -184,6 +184,8 @@ static void error_framing(akb_gen *g, const akb_slice *s, const akb_record *lega
 {
   int stream = stream_index(g, s);
   int variant = akb_rand_range(g, 0, 2);
+  if (!strcmp(g->cfg.special, "descriptor_framing"))
+    variant = 2;
   if (variant == 1) {
     akb_entry_list l;
     memset(&l, 0, sizeof(l));

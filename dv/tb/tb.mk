@@ -80,9 +80,9 @@ $(call tb_add,cabac_outstanding,cabac_outstanding,stream,+STAT=1 +GAP_PCT=20 +BP
 $(call tb_add,cabac_outstanding_short,cabac_outstanding_short,stream,+STAT=1 +GAP_PCT=0 +BP_PCT=0)
 
 # error injection, one case per error code and one with all of them
-TB_ERROR_CASES := error_coder_then_ingress error_kind error_framing error_unsupported error_desc_field error_entry error_mb_addr \
-  error_mb_type error_mb_field error_level error_pcm_sample error_empty_8x8 error_level_prefix error_ps_header \
-  error_all
+TB_ERROR_CASES := error_coder_then_ingress error_kind error_framing error_framing_descriptor error_unsupported \
+  error_desc_field error_entry error_mb_addr error_mb_type error_mb_field error_level error_pcm_sample error_empty_8x8 \
+  error_level_prefix error_ps_header error_all
 $(foreach c,$(TB_ERROR_CASES),$(call tb_add,$c,$c,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20))
 
 # Coder errors under heavy output backpressure, so the coder's queue is full
@@ -98,7 +98,7 @@ $(call tb_add,build_no_cabac,build_no_cabac,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=2
 # registers, collisions and reset
 $(call tb_add,regs,error_all,regs,+STAT=1 +GAP_PCT=10 +BP_PCT=10)
 $(call tb_add,collide,mix_420_8bit,collide,+STAT=0)
-$(call tb_add,w1c_collide,error_all,w1c_collide,+STAT=0)
+$(call tb_add,w1c_collide,error_all,w1c_collide,+STAT=1)
 $(call tb_add,reset_alone,mix_420_8bit,reset_alone,+STAT=1)
 $(call tb_add,reset_mid,mix_420_8bit,reset_mid,+STAT=1 +GAP_PCT=10 +BP_PCT=30 +RESETS=3)
 $(call tb_add,reset_edges,mix_420_8bit,reset_edges,+STAT=0)
