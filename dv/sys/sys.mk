@@ -35,9 +35,9 @@ sys_add = $(eval SYS_TESTS += $1)$(eval SYS_CASE_$1 := $2)$(eval SYS_ARGS_$1 := 
 $(call sys_add,rate_cavlc,sys_rate_cavlc,)
 $(call sys_add,rate_cabac,sys_rate_cabac,)
 
-# A rejected descriptor (DESC_FIELD) and an aborted slice (MB_FIELD) must show
-# as STAT_LOST and STAT_ABORTED in the engine
-$(call sys_add,errors,sys_errors,+RC_ERR=0x240 +EC_ERR=0x110)
+# Rejected descriptors (DESC_FIELD) and an aborted slice (MB_FIELD) must show
+# as STAT_ABORTED in the engine, and no slice may be lost (STAT_LOST)
+$(call sys_add,errors,sys_errors,+RC_ERR=0x200 +RC_ERR_CLEAR=0x40 +EC_ERR=0x110)
 
 # random traffic
 $(call sys_add,mix,sys_mix,)

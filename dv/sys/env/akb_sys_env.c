@@ -223,6 +223,7 @@ typedef struct {
     uint32_t pic_bits, stuffing, target;
     int64_t cpb;
     int lost_flag, aborted_flag, invalid_flag, mean_qp;
+    int after_rejected;      /* follows at once a picture whose only slice was rejected */
 } sys_pic_log;
 
 typedef struct {
@@ -255,6 +256,9 @@ typedef struct {
     int open_slice;
     int desc_faults, mb_faults, fault_from, fault_to;
     int desc_placed, mb_placed;
+    int only_slice_faults, only_slice_placed;
+    int follow;              /* the next request must open this stream's next picture */
+    int followers_exact;
 
     sys_pic_log *log;
     int written;             /* pictures flushed to the file */
@@ -431,14 +435,17 @@ static void pack_whole_slice(sys_content *content, akb_slice *s, akb_record *r, 
 }
 
 /* Picture sizes at the target QP, measured on a private copy of the stream:
-   the same generator case and seeds give the same stream set-up and content */
+   the same generator case and seeds, and the stream's own picture types, give
+   the same pictures and content. The content walks away from where it
+   starts, so a rate test calibrates on every picture of the run
+   (calibration_pictures) to keep its streams near the target QP. */
 static void calibrate(sys_stream *st, const char *gen_case, int target_qp, double *bits, double *ps_bits)
 {
     akb_gen *g = akb_gen_new(gen_case, gen_seed(st->index));
     sys_content_cfg cc;
     sys_content *content;
     double sum[3] = {0}, count[3] = {0};
-    int samples = case_int("calibration_pictures", 24);
+    int samples = clampi(case_int("calibration_pictures", 24), 1, st->pictures);
     akb_record sps, pps;
 
     content_cfg(st->index, &cc);
@@ -449,9 +456,9 @@ static void calibrate(sys_stream *st, const char *gen_case, int target_qp, doubl
     free_record(&sps);
     free_record(&pps);
     for (int i = 0; i < samples; i++) {
-        int type = i == 0 ? PIC_I : st->gop == GOP_INTRA ? PIC_I : st->gop == GOP_IBBP && i % 2 == 0 ? PIC_B : PIC_P;
+        int type = st->types[i];
         akb_picture pic;
-        akb_gen_plan_picture(g, 0, i == 0, gen_kind(type), &pic);
+        akb_gen_plan_picture(g, 0, st->idrs[i], gen_kind(type), &pic);
         type = pic_type_of(pic.kind);
         sys_content_picture(content, type);
         for (int k = 0; k < pic.slice_count; k++) {
@@ -562,6 +569,7 @@ static int setup_stream(sys_stream *st, int index, int id)
     st->pic_act_pct = case_draw(index, "pic_act_pct", 50, 50);
     st->desc_faults = case_draw(index, "desc_faults", 0, 0);
     st->mb_faults = case_draw(index, "mb_faults", 0, 0);
+    st->only_slice_faults = case_draw(index, "only_slice_faults", 0, 0);
     st->fault_from = case_draw(index, "fault_from", 5, 5);
     st->fault_to = st->pictures - case_draw(index, "fault_margin", 3, 3);
     case_pick(index, "entropy", "cavlc cabac", word, sizeof word);
@@ -659,17 +667,28 @@ static void place_fault(sys_stream *st, sys_picture *p, sys_pic_log *log)
     int want_mb = st->mb_placed < st->mb_faults;
     if (p->plan.nal_ref_idc != 0 || index < st->fault_from || index > st->fault_to) return;
     if (!want_desc && !want_mb) return;
-    /* The engine retires a rejected slice as lost only when the next record
-       does not fit it. A later slice of the same picture never does, while
-       the next picture of the stream would, so the last slice is spared. */
-    if (want_desc && p->plan.slice_count >= 2 && (!want_mb || rng_pct(50))) {
+
+    /* A picture whose only slice is rejected is followed at once by the
+       stream's next picture, whose records start at the same addresses. The
+       engine must pair the rejected record with the rejected slice and leave
+       the next picture exact. The rejected pictures of one slice that the
+       case asks for come before any other. */
+    if (want_desc && (p->plan.slice_count == 1 || st->only_slice_placed >= st->only_slice_faults) &&
+        (!want_mb || rng_pct(50))) {
         log->fault = FAULT_DESC;
-        log->fault_slice = rng_range(0, p->plan.slice_count - 2);
+        log->fault_slice = rng_range(0, p->plan.slice_count - 1);
         st->desc_placed++;
         st->fault_from = index + 2;
-        note("NOTE s%d picture %d slice %d: rejected descriptor", st->id, index, log->fault_slice);
+        if (p->plan.slice_count == 1) {
+            st->only_slice_placed++;
+            st->follow = 1;
+            st->log[index + 1].after_rejected = 1;
+        }
+        note("NOTE s%d picture %d slice %d of %d: rejected descriptor", st->id, index, log->fault_slice,
+             p->plan.slice_count);
         return;
     }
+    if (want_desc && !want_mb) return;
     for (int tries = 0; tries < 8; tries++) {
         int k = rng_range(0, p->plan.slice_count - 1);
         const akb_slice *s = &p->plan.slices[k];
@@ -743,6 +762,12 @@ static sys_stream *pick_stream(void)
 {
     static int last = -1;
     int n = 0, pick;
+    for (int i = 0; i < stream_count; i++)
+        if (streams[i].follow && streams[i].planned < streams[i].pictures) {
+            streams[i].follow = 0;
+            last = i;
+            return &streams[i];
+        }
     if (last >= 0 && (streams[last].open || streams[last].planned < streams[last].pictures) && rng_pct(burst_pct))
         return &streams[last];
     for (int i = 0; i < stream_count; i++)
@@ -993,11 +1018,13 @@ void sys_env_on_report(const uint32_t *rpt, int64_t cycle)
     log->mean_qp = (int)((rpt[7] >> 8) & 0x7FFF) - (int)(((rpt[7] >> 22) & 1) << 15);
     if ((int)((rpt[0] >> 8) & 3) != log->type)
         fail("s%d picture %d: report type %u, expected %d", st->id, st->reports - 1, (rpt[0] >> 8) & 3, log->type);
-    if (log->lost_flag != (log->fault == FAULT_DESC) || log->aborted_flag != (log->fault == FAULT_MB) ||
-        log->invalid_flag)
-        fail("s%d picture %d: report flags lost %d aborted %d invalid %d, expected lost %d aborted %d", st->id,
-             st->reports - 1, log->lost_flag, log->aborted_flag, log->invalid_flag, log->fault == FAULT_DESC,
-             log->fault == FAULT_MB);
+    /* a rejected descriptor comes back as a rejected record, so nothing is lost */
+    if (log->lost_flag || log->aborted_flag != (log->fault != FAULT_NONE) || log->invalid_flag)
+        fail("s%d picture %d: report flags lost %d aborted %d invalid %d, expected lost 0 aborted %d%s", st->id,
+             st->reports - 1, log->lost_flag, log->aborted_flag, log->invalid_flag, log->fault != FAULT_NONE,
+             log->after_rejected ? " (the picture after a rejected one-slice picture)" : "");
+    else if (log->after_rejected)
+        st->followers_exact++;
 }
 
 /* ---------------------------------------------------------------------- */
@@ -1300,7 +1327,9 @@ int sys_env_finish(void)
             fail("s%d: packets of %d of %d pictures in, %d packets still expected", st->id, st->written,
                  st->pictures, st->expect_count);
 
-        /* a lost picture is charged its target, any other its bytes */
+        /* A lost picture is charged its target, any other its bytes. A
+           rejected slice adds no bytes, so a picture whose only slice was
+           rejected is charged its extra bits alone. */
         for (int k = 0; k < st->reports; k++) {
             const sys_pic_log *log = &st->log[k];
             int64_t charged = log->lost_flag ? (int64_t)log->target : picture_bits(log);
@@ -1308,9 +1337,17 @@ int sys_env_finish(void)
                 fail("s%d picture %d: report pic_bits %u, the packets give %lld", st->id, k, log->pic_bits,
                      (long long)charged);
         }
-        if (st->desc_placed < st->desc_faults || st->mb_placed < st->mb_faults)
-            fail("s%d: placed %d of %d rejected descriptors and %d of %d spoiled macroblocks", st->id,
-                 st->desc_placed, st->desc_faults, st->mb_placed, st->mb_faults);
+        if (st->desc_placed < st->desc_faults || st->mb_placed < st->mb_faults ||
+            st->only_slice_placed < st->only_slice_faults)
+            fail("s%d: placed %d of %d rejected descriptors (%d of %d on one-slice pictures) and %d of %d spoiled "
+                 "macroblocks", st->id, st->desc_placed, st->desc_faults, st->only_slice_placed, st->only_slice_faults,
+                 st->mb_placed, st->mb_faults);
+        if (st->followers_exact < st->only_slice_placed)
+            fail("s%d: %d of the %d pictures after a rejected one-slice picture reported exact", st->id,
+                 st->followers_exact, st->only_slice_placed);
+        else if (st->only_slice_placed > 0)
+            note("NOTE s%d: the %d pictures after a rejected one-slice picture reported exact", st->id,
+                 st->followers_exact);
         end_failures += run_failures - failures_before;
         if (st->file) fclose(st->file);
         st->file = NULL;

@@ -90,6 +90,7 @@ package akb_sys_tb_pkg;
     int                 stall_cycles = -1;
     int                 max_errors   = 3;
     logic        [31:0] rc_err       = '0;
+    logic        [31:0] rc_err_clear = '0;
     logic        [31:0] ec_err       = '0;
 
     function logic [31:0] hex_arg(string name);
@@ -109,6 +110,7 @@ package akb_sys_tb_pkg;
       void'($value$plusargs("STALL_CYCLES=%d", stall_cycles));
       void'($value$plusargs("MAX_ERRORS=%d", max_errors));
       rc_err = hex_arg("RC_ERR");
+      rc_err_clear = hex_arg("RC_ERR_CLEAR");
       ec_err = hex_arg("EC_ERR");
       case_name = case_path;
       for (int i = case_path.len() - 1; i >= 0; i--) begin
@@ -474,6 +476,8 @@ package akb_sys_tb_pkg;
         fail($sformatf("engine ERR reads %04x, the model expects %04x", err, expected));
       if ((err & opt.rc_err) !== opt.rc_err)
         fail($sformatf("engine ERR reads %04x, the test expects bits %04x set", err, opt.rc_err));
+      if ((err & opt.rc_err_clear) !== '0)
+        fail($sformatf("engine ERR reads %04x, the test expects bits %04x clear", err, opt.rc_err_clear));
       rc_bus.read(akb_rc_tb_pkg::RegErrFirst, first);
       if (first[31] !== (err != 0) || (first[31] && (first[3:0] == 0 || first[3:0] > 13 || !err[first[3:0]-1])))
         fail($sformatf("engine ERR_FIRST reads %08x with ERR %04x", first, err));
