@@ -6,9 +6,9 @@
 // of the same stream. Every basic unit after the picture's first macroblock
 // takes a snapshot of the feedback side and runs the QP decision through a
 // short multi-cycle datapath; the log and exp work that does not need the
-// snapshot overlaps the snapshot round trip. The CPB guard solves for its QP
-// on a divider of its own, beside the projection, so both results are ready
-// in the same step.
+// snapshot overlaps the snapshot round trip. The CPB guard runs its own
+// projection beside the tolerance projection and solves for its QP on a
+// divider of its own, so all three results are ready in the last step.
 module akb_rc_bu
   import akb_rc_pkg::*;
 #(
@@ -52,9 +52,9 @@ module akb_rc_bu
   localparam int unsigned SnapStep = 2;
   localparam int unsigned DivStep = 3;
   localparam int unsigned TolStep = 8;
-  localparam int unsigned GuardNumW = 26;
-  localparam int unsigned GuardDenW = 11;
+  localparam int unsigned GuardW = 26;
   localparam int unsigned GuardQuoW = 8;
+  localparam logic [WidthW-1:0] GuardMin = WidthW'(32);
   localparam logic signed [DeltaW-1:0] DeltaScale = DeltaW'(683);
 
   // what later slices of an open picture need
@@ -63,14 +63,16 @@ module akb_rc_bu
     qp_t                    qp_cur;
     mb_count_t              mbs_done;
     logic [BuSizeW-1:0]     to_boundary;
-    log_t                   log_target_mb;
+    log_t                   log_target_mb;  // LOG2(Tbu)
+    log_t                   log_predicted;
     log_t                   log_pic_mbs;
     logic signed [CpbW-1:0] upper_mb;
     logic [9:0]             alpha;
     qp_t                    qp_lo;
     qp_t                    qp_hi;
-    logic [BuSizeW-1:0]     period;         // bu_size, or one row for the guard
-    logic                   guard_rows;     // units past a slice start are guard starts
+    logic [BuSizeW-1:0]     bu_size;
+    logic [WidthW-1:0]      width;
+    logic [WidthW-1:0]      to_guard;
     logic [2:0]             bu_step;
     logic [7:0]             bu_tol;
     logic [5:0]             aq_strength;
@@ -115,6 +117,10 @@ module akb_rc_bu
   logic unit_guard_start_q;
   logic unit_guard_q;
   logic unit_unmet_q;
+
+  logic [WidthW-1:0] guard_period;
+  mb_count_t unit_len;
+  logic bu_boundary;
 
   logic take;
   logic forward;
@@ -167,11 +173,24 @@ module akb_rc_bu
   logic room_open_q;
   logic [13:0] log_room;
   logic [13:0] log_room_q;
-  logic signed [GuardNumW-1:0] guard_span;
-  logic signed [GuardNumW-1:0] guard_alpha;
-  logic signed [GuardNumW-1:0] guard_base_q;
+  logic [13:0] log_bits;
+  logic [13:0] log_bits_q;
+  logic [13:0] log_mbs;
+  logic [13:0] log_mbs_q;
+  logic row_back_q;
+  logic signed [GuardW-1:0] rate_model_q;
+  logic signed [GuardW-1:0] rate_seen;
+  logic signed [GuardW-1:0] rate_q;
+  logic signed [GuardW-1:0] lg0_q;
+  logic signed [GuardW-1:0] lgs;
+  log_t lgs_q;
+  logic [31:0] guard_exp_value;
+  logic [31:0] guard_exp_q;
+  logic [ProjW-1:0] gproj_q;
+  logic signed [GuardW-1:0] guard_bias_q;
+  logic signed [GuardW-1:0] guard_alpha;
   logic guard_div_start;
-  logic signed [GuardNumW-1:0] guard_num;
+  logic signed [GuardW-1:0] guard_num;
   logic [GuardQuoW-1:0] guard_quot;
   logic guard_div_busy;
   logic signed [StepQpW-1:0] guard_solved;
@@ -218,16 +237,34 @@ module akb_rc_bu
       .rdata_o(ram_rdata)
   );
 
-  assign prog_rdata = progress_t'(ram_rdata);
+  assign prog_rdata   = progress_t'(ram_rdata);
+
+  // Units end at the next multiple of bu_size, and in CBR and VBR also at
+  // the next multiple of the guard period.
+  assign guard_period = (prog_q.width < GuardMin) ? GuardMin : prog_q.width;
+  assign bu_boundary  = (prog_q.bu_size != '0) && (prog_q.to_boundary == prog_q.bu_size);
+
+  always_comb begin
+    unit_len = left_q;
+    if (prog_q.bu_size != '0 && MbW'(prog_q.to_boundary) < unit_len) begin
+      unit_len = MbW'(prog_q.to_boundary);
+    end
+    if (rate_mode && MbW'(prog_q.to_guard) < unit_len) begin
+      unit_len = MbW'(prog_q.to_guard);
+    end
+  end
 
   // state after the pushed unit
   always_comb begin
     logic [BuSizeW-1:0] remaining;
+    logic [ WidthW-1:0] guard_left;
     remaining = prog_q.to_boundary - BuSizeW'(unit_mbs_q);
+    guard_left = prog_q.to_guard - WidthW'(unit_mbs_q);
     prog_write = prog_q;
     prog_write.qp_cur = unit_qp_q;
     prog_write.mbs_done = prog_q.mbs_done + unit_mbs_q;
-    prog_write.to_boundary = (remaining == '0) ? prog_q.period : remaining;
+    prog_write.to_boundary = (remaining == '0) ? prog_q.bu_size : remaining;
+    prog_write.to_guard = (guard_left == '0) ? guard_period : guard_left;
   end
 
   // plan of a first slice
@@ -237,10 +274,12 @@ module akb_rc_bu
     p.qp_base       = s.plan.qp;
     p.qp_cur        = s.plan.qp;
     p.mbs_done      = '0;
-    p.guard_rows    = (s.plan.bu_size == '0) && (s.plan.mode inside {MODE_CBR, MODE_VBR});
-    p.period        = p.guard_rows ? BuSizeW'(s.req.width_mbs) : s.plan.bu_size;
-    p.to_boundary   = p.period;
+    p.to_boundary   = s.plan.bu_size;
+    p.bu_size       = s.plan.bu_size;
+    p.width         = s.req.width_mbs;
+    p.to_guard      = (s.req.width_mbs < GuardMin) ? GuardMin : s.req.width_mbs;
     p.log_target_mb = s.plan.log_target_mb;
+    p.log_predicted = s.plan.log_predicted;
     p.log_pic_mbs   = s.plan.log_pic_mbs;
     p.upper_mb      = s.plan.upper_mb;
     p.alpha         = s.plan.alpha;
@@ -327,14 +366,10 @@ module akb_rc_bu
     end
 
     if (state_q == ST_START) begin
-      if (prog_q.period == '0 || left_q <= MbW'(prog_q.to_boundary)) begin
-        unit_mbs_q <= left_q;
-      end else begin
-        unit_mbs_q <= mb_count_t'(prog_q.to_boundary);
-      end
+      unit_mbs_q <= unit_len;
       unit_qp_q <= prog_q.qp_base;
       unit_pos_q <= slice_q.plan.position;
-      unit_guard_start_q <= prog_q.guard_rows && !first_unit_q;
+      unit_guard_start_q <= rate_mode && !first_unit_q && !bu_boundary;
       unit_guard_q <= 1'b0;
       unit_unmet_q <= 1'b0;
     end
@@ -474,20 +509,30 @@ module akb_rc_bu
         4'd4: ls_q <= LogW'(base_q - slope_q);
         4'd5: exp_q <= exp_value;
         4'd6: proj_q <= ProjW'(snap_bits_q) + ProjW'(exp_q);
-        4'd7: begin
-          lp_q   <= log_proj;
-          over_q <= $signed({1'b0, proj_q}) > (ProjW + 1)'(prog_q.upper_mb);
-        end
+        4'd7: lp_q <= log_proj;
         4'd8: q_raw_q <= q_next;
         default: ;
       endcase
     end
   end
 
-  // CPB guard
-  // The divider gives DIVR(6 * (ls0 - LOG2(room)), alpha) + 128 from
-  // (12 * (ls0 - LOG2(room)) + 257 * alpha) / (2 * alpha), so the clamp of
-  // DIVR becomes the divider's own floor at zero and saturation at 255.
+  // CPB guard projection
+  // The model's rate per macroblock, raised to the rate the returned records
+  // show once a row of them is back.
+  akb_rc_log2 #(
+      .IN_W(BitsW)
+  ) u_log_bits (
+      .x_i  (snap_bits_q),
+      .log_o(log_bits)
+  );
+
+  akb_rc_log2 #(
+      .IN_W(MbW)
+  ) u_log_mbs (
+      .x_i  (snap_mbs_q),
+      .log_o(log_mbs)
+  );
+
   akb_rc_log2 #(
       .IN_W(CpbW)
   ) u_log_room (
@@ -495,17 +540,67 @@ module akb_rc_bu
       .log_o(log_room)
   );
 
-  // 12 * (LOG2(Tmb) - LOG2(pic_mbs)) + 257 * alpha, once a unit
-  assign guard_span = GuardNumW'(prog_q.log_target_mb) - GuardNumW'(prog_q.log_pic_mbs);
-  assign guard_alpha = GuardNumW'($signed({1'b0, prog_q.alpha}));
+  akb_rc_exp2 u_guard_exp (
+      .y_i    (lgs_q),
+      .value_o(guard_exp_value)
+  );
 
+  assign rate_seen = $signed(GuardW'(log_bits_q)) - $signed(GuardW'(log_mbs_q));
+  assign lgs = lg0_q - GuardW'(slope_q);
+
+  always_ff @(posedge clk_i) begin
+    log_bits_q <= log_bits;
+    log_mbs_q  <= log_mbs;
+    row_back_q <= snap_mbs_q >= MbW'(prog_q.width);
+
+    if (state_q == ST_START) begin
+      rate_model_q <= GuardW'(prog_q.log_predicted) - GuardW'(prog_q.log_pic_mbs);
+      guard_bias_q <= (guard_alpha <<< 7) + guard_alpha - GuardW'(1);
+    end
+
+    if (state_q == ST_DECIDE) begin
+      unique case (step_q)
+        4'd2: begin
+          log_room_q  <= log_room;
+          room_open_q <= room_q > 0;
+          rate_q      <= (row_back_q && rate_seen > rate_model_q) ? rate_seen : rate_model_q;
+        end
+        4'd3: lg0_q <= rate_q + $signed(GuardW'(log_rem_q));
+        // EXP2 saturates from 32 * 256 up, and gives zero below zero
+        4'd4: begin
+          if (lgs < 0) begin
+            lgs_q <= '1;
+          end else if (lgs > GuardW'(8192)) begin
+            lgs_q <= LogW'(8192);
+          end else begin
+            lgs_q <= LogW'(lgs);
+          end
+        end
+        4'd5: guard_exp_q <= guard_exp_value;
+        4'd6: gproj_q <= ProjW'(snap_bits_q) + ProjW'(guard_exp_q);
+        4'd7: over_q <= $signed({1'b0, gproj_q}) > (ProjW + 1)'(prog_q.upper_mb);
+        default: ;
+      endcase
+    end
+  end
+
+  // CPB guard QP
+  // The divider gives DIVC(6 * y, alpha) + 128 as the floor of
+  // (6 * y + 129 * alpha - 1) / alpha, so the clamp of DIVC becomes the
+  // divider's own floor at zero and saturation at 255. The numerator is
+  // formed from the step 2 registers to start the divider a step early.
+  assign guard_alpha = GuardW'($signed({1'b0, prog_q.alpha}));
   assign guard_div_start = (state_q == ST_DECIDE) && (step_q == 4'(DivStep)) && rate_mode;
-  assign guard_num = guard_base_q + (GuardNumW'(log_rem_q) <<< 3) + (GuardNumW'(log_rem_q) <<< 2) -
-      (GuardNumW'(log_room_q) <<< 3) - (GuardNumW'(log_room_q) <<< 2);
+
+  always_comb begin
+    logic signed [GuardW-1:0] y;
+    y = rate_q + $signed(GuardW'(log_rem_q)) - $signed(GuardW'(log_room_q));
+    guard_num = (y <<< 2) + (y <<< 1) + guard_bias_q;
+  end
 
   akb_rc_div #(
-      .DIV_NUM_W(GuardNumW),
-      .DIV_DEN_W(GuardDenW),
+      .DIV_NUM_W(GuardW),
+      .DIV_DEN_W(10),
       .DIV_QUO_W(GuardQuoW)
   ) u_guard_div (
       .clk_i  (clk_i),
@@ -513,7 +608,7 @@ module akb_rc_bu
       .start_i(guard_div_start),
       .long_i (1'b1),
       .num_i  (guard_num),
-      .den_i  ({prog_q.alpha, 1'b0}),
+      .den_i  (prog_q.alpha),
       .quot_o (guard_quot),
       .busy_o (guard_div_busy)
   );
@@ -531,16 +626,6 @@ module akb_rc_bu
     end
   end
   assign guard_unmet = !room_open_q || (guard_q > StepQpW'(prog_q.qp_hi));
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_START) begin
-      guard_base_q <= (guard_span <<< 3) + (guard_span <<< 2) + (guard_alpha <<< 8) + guard_alpha;
-    end
-    if (state_q == ST_DECIDE && step_q == 4'(SnapStep)) begin
-      log_room_q  <= log_room;
-      room_open_q <= room_q > 0;
-    end
-  end
 
   // unmet guard error
   always_ff @(posedge clk_i or negedge rst_ni) begin
