@@ -90,7 +90,6 @@ module akb_rc_aq
 
   // a beat in the pipeline
   typedef struct packed {
-    logic                    valid;
     logic                    last;
     rc_act_t                 act;
     qp_t                     bu_qp;
@@ -177,6 +176,10 @@ module akb_rc_aq
   logic advance;
   logic s4_end;
   logic s4_ok;
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
   beat_t s1_q;
   beat_t s2_q;
   beat_t s3_q;
@@ -247,21 +250,21 @@ module akb_rc_aq
 
   // a slice of the stream that has not written its sums yet
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic holds(beat_t stage, stream_t stream);
-    return stage.valid && !stage.error && (stage.stream == stream);
+  function automatic logic holds(logic valid, beat_t stage, stream_t stream);
+    return valid && !stage.error && (stage.stream == stream);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign busy = (wr_valid_q && wr_stream_q == bu_i.stream) ||
       (cur_valid_q && !cur_q.error && cur_q.stream == bu_i.stream) ||
       holds(
-      s1_q, bu_i.stream
+      s1_valid_q, s1_q, bu_i.stream
   ) || holds(
-      s2_q, bu_i.stream
+      s2_valid_q, s2_q, bu_i.stream
   ) || holds(
-      s3_q, bu_i.stream
+      s3_valid_q, s3_q, bu_i.stream
   ) || holds(
-      s4_q, bu_i.stream
+      s4_valid_q, s4_q, bu_i.stream
   );
 
   assign nxt_drop = drop_q && nxt_valid_q;
@@ -450,7 +453,6 @@ module akb_rc_aq
 
   always_comb begin
     beat_in             = '0;
-    beat_in.valid       = accept;
     beat_in.last        = act_axis_tlast_i;
     beat_in.act         = act;
     beat_in.bu_qp       = cur_q.qp;
@@ -473,7 +475,7 @@ module akb_rc_aq
   // -------------------------------------------------------------------------
   // pipeline
 
-  assign s4_end  = s4_q.valid && s4_q.last && !s4_q.error;
+  assign s4_end  = s4_valid_q && s4_q.last && !s4_q.error;
   assign s4_ok   = !s4_end || (!wr_valid_q && (!s4_q.pic_last || !sums_valid_q || sums_ready_i));
   assign advance = (!out_valid_q || mbqp_axis_tready_i) && s4_ok;
 
@@ -589,42 +591,53 @@ module akb_rc_aq
     qp_after = qp_prev + SumQpW'(qp);
   end
 
+  // Only the valid bits are reset. Every use of a stage's fields is
+  // qualified by its valid bit, so the datapath may start from any value.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_q <= '0;
-      s2_q <= '0;
-      s3_q <= '0;
-      s4_q <= '0;
+      s1_valid_q  <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s3_valid_q  <= 1'b0;
+      s4_valid_q  <= 1'b0;
       out_valid_q <= 1'b0;
     end else if (advance) begin
+      s1_valid_q  <= accept;
+      s2_valid_q  <= s1_valid_q;
+      s3_valid_q  <= s2_valid_q;
+      s4_valid_q  <= s3_valid_q;
+      out_valid_q <= s4_valid_q;
+    end else if (mbqp_axis_tready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
       s1_q <= beat_in;
       s2_q <= s2_next;
       s3_q <= s3_next;
       s4_q <= s4_next;
-      out_valid_q <= s4_q.valid;
-    end else if (mbqp_axis_tready_i) begin
-      out_valid_q <= 1'b0;
     end
   end
 
   // running values, each taken from the beat before
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      if (s1_q.valid && !s1_q.error) begin
+      if (s1_valid_q && !s1_q.error) begin
         act_run_q   <= s2_next.act_after;
         count_run_q <= s2_next.count_after;
       end
-      if (s3_q.valid && !s3_q.error) begin
+      if (s3_valid_q && !s3_q.error) begin
         run_mean_on_q <= mean_on;
         run_mean_q    <= mean;
         if (s3_q.last && s3_q.pic_last) begin
           chain_mean_q <= s4_next.mean_new;
         end
       end
-      if (s4_q.valid && !s4_q.error) begin
+      if (s4_valid_q && !s4_q.error) begin
         qp_run_q <= qp_after;
       end
-      if (s4_q.valid) begin
+      if (s4_valid_q) begin
         out_last_q <= s4_q.last;
         out_q <= '{
             zero: '0,
@@ -673,8 +686,8 @@ module akb_rc_aq
   assign sums_o = sums_q;
   assign err_o = err_q;
 
-  assign idle_o = !nxt_valid_q && !cur_valid_q && !drop_q && !s1_q.valid && !s2_q.valid &&
-      !s3_q.valid && !s4_q.valid && !out_valid_q && !wr_valid_q && !sums_valid_q;
+  assign idle_o = !nxt_valid_q && !cur_valid_q && !drop_q && !s1_valid_q && !s2_valid_q &&
+      !s3_valid_q && !s4_valid_q && !out_valid_q && !wr_valid_q && !sums_valid_q;
 
   // checks
   /* verilator lint_off SYNCASYNCNET */
@@ -691,6 +704,8 @@ module akb_rc_aq
   `AKB_ASSERT(a_slice_follows,
               load_cur && nxt_q.first_of_slice && cur_valid_q |-> accept && act_axis_tlast_i,
               clk_i, rst_ni)
+  `AKB_ASSERT(a_guard_flags, s4_valid_q && s4_q.guard_unmet |-> s4_q.guard, clk_i, rst_ni)
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
