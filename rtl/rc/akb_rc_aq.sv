@@ -708,4 +708,20 @@ module akb_rc_aq
 
   /* verilator lint_on SYNCASYNCNET */
 
+`ifndef AKB_NO_SVA
+  // a beat leaving stage 4, and one with AQ on
+  logic beat_out;
+  logic aq_on;
+  assign beat_out = advance && s4_valid_q && !s4_q.error;
+  assign aq_on = beat_out && s4_q.mean_on && (s4_q.aq_strength != '0);
+
+  /* verilator lint_off SYNCASYNCNET */
+  `AKB_COVER(c_aq_limit_high, aq_on && (off_raw > limit), clk_i, rst_ni)
+  `AKB_COVER(c_aq_limit_low, aq_on && (off_raw < -limit), clk_i, rst_ni)
+  `AKB_COVER(c_roi_offset, beat_out && (s4_q.act.roi_mode == ROI_OFFSET), clk_i, rst_ni)
+  `AKB_COVER(c_roi_absolute, beat_out && (s4_q.act.roi_mode == ROI_ABSOLUTE), clk_i, rst_ni)
+  `AKB_COVER(c_act_count_error, accept && (early_last || late_last), clk_i, rst_ni)
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
