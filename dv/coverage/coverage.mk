@@ -29,6 +29,7 @@ COV_TB_CHECKS := $(addprefix tb-vl/,$(TB_COVER_TESTS))
 # after this file and so names them as the prerequisites of coverage/rc.
 COV_RC_BUILD := $(COV_BUILD)/rc
 COV_RC_EXCLUSIONS := dv/coverage/rc_exclusions
+COV_RC_COVERS := dv/coverage/rc_cover_points
 
 .PHONY: coverage
 
@@ -36,7 +37,7 @@ coverage: $(RESULTS)/coverage/signoff $(RESULTS)/coverage/rc
 	@sed -n '1,/^$$/p' $(COV_BUILD)/report.txt 2>/dev/null || true
 	@tail -n 1 $(COV_BUILD)/report.txt 2>/dev/null || true
 	@echo "Akebia-RC"
-	@grep '^failed run' $(LOGS)/coverage/rc.log 2>/dev/null || true
+	@grep -E '^(failed run|rate figures missed)' $(LOGS)/coverage/rc.log 2>/dev/null || true
 	@sed -n '1,/^$$/p' $(COV_RC_BUILD)/report.txt 2>/dev/null || true
 	@tail -n 1 $(COV_RC_BUILD)/report.txt 2>/dev/null || true
 	$(call summary,coverage/signoff coverage/rc)
@@ -69,16 +70,20 @@ $(RESULTS)/coverage/signoff: $(addprefix $(RESULTS)/,$(COV_TB_CHECKS) $(COV_UNIT
 	    --report $(COV_BUILD)/report.txt $$data)
 
 # The same merge for Akebia-RC. The primitives of its file list are counted
-# by coverage/signoff, so only rtl/rc is measured here.
+# by coverage/signoff, so only rtl/rc is measured here. A run whose only
+# failures are missed rate figures passes its rc-vl check, so its hits count,
+# and it is named here from the TB RATE MISS lines of its log.
 $(RESULTS)/coverage/rc: FORCE
 	$(call check,coverage/rc,mkdir -p $(COV_RC_BUILD) && rm -f $(COV_RC_BUILD)/report.txt && \
 	  if [ -z "$(RC_VL_CHECKS)" ]; then echo "no Akebia-RC runs: dv/rc/rc.mk is missing or sets no RC_TESTS"; exit 1; fi; \
 	  data=''; for run in $(RC_VL_CHECKS); do \
 	    file=$(RC_VL_ROOT)/$${run#rc-vl/}/coverage.dat; \
 	    if [ "$$(cat $(RESULTS)/$$run 2>/dev/null)" = pass ]; then data="$$data $$file"; \
+	      if grep -q '^TB RATE MISS' $(RC_VL_ROOT)/$${run#rc-vl/}/sim.log; then \
+	        echo "rate figures missed (hits counted): $$run"; fi; \
 	    elif [ -f $$file ]; then echo "failed run (points only): $$run"; \
 	      data="$$data --points-only $$file"; \
 	    else echo "failed run without coverage: $$run"; fi; \
 	  done; \
 	  $(PYTHON) dv/coverage/coverage.py --root . --rtl $(RC_F) --under rtl/rc --exclusions $(COV_RC_EXCLUSIONS) \
-	    --report $(COV_RC_BUILD)/report.txt $$data)
+	    --require-covers $(COV_RC_COVERS) --report $(COV_RC_BUILD)/report.txt $$data)

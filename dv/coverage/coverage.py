@@ -89,6 +89,25 @@ def read_exclusions(path):
     return lines, files, covers
 
 
+def read_required(path):
+    # NAME [MEANING]: a cover property or cover group that must be in the data
+    names = []
+    if not path:
+        return names
+    try:
+        handle = open(path)
+    except OSError as error:
+        fail('cannot read %s: %s' % (path, error))
+    with handle:
+        for entry in handle:
+            entry = entry.split('#')[0].strip()
+            if entry:
+                names.append(entry.split()[0])
+    if not names:
+        fail('%s names no cover point' % path)
+    return names
+
+
 def read_points(paths, root, zeroed=()):
     # counts summed over every file and instance, keyed by source position;
     # the files in zeroed give their points but none of their counts
@@ -150,6 +169,9 @@ def main():
     parser.add_argument('--report', required=True)
     parser.add_argument('--points-only', action='append', default=[],
                         help='coverage file of a failed run: its points count, its hits do not')
+    parser.add_argument('--require-covers',
+                        help='file of the cover properties and cover groups that must be in the data; '
+                             'the figures then fail without any cover point')
     parser.add_argument('data', nargs='*')
     args = parser.parse_intermixed_args()
 
@@ -163,12 +185,14 @@ def main():
         if not rtl:
             fail('no source of %s in %s' % (args.rtl, args.under))
     excluded_lines, excluded_files, excluded_covers = read_exclusions(args.exclusions)
+    required = read_required(args.require_covers)
     points, info = read_points(args.data, root, args.points_only)
 
     # lines: a source line is covered when every block holding it ran
     line_state = {}
     branches = {}
     covers = {}
+    present = set()
     for key, count in points.items():
         kind, source = key[0], key[1]
         if kind in ('line', 'branch'):
@@ -182,10 +206,14 @@ def main():
             elif (source, int(key[2])) not in excluded_lines:
                 branches[key] = count > 0
         else:
+            # with --under, cover properties of other sources are not ours
+            if kind == 'user' and args.under and source not in rtl:
+                continue
             name = '%s:%s' % (key[2], key[3])
             if name in excluded_covers or key[3] in excluded_covers:
                 continue
             covers[name] = count > 0
+            present.add(key[3] if kind == 'user' else re.sub(r'^__vlAnonCG_', '', key[2]))
     if not line_state or not branches:
         fail('no line or branch points of the RTL in the coverage data')
 
@@ -215,6 +243,11 @@ def main():
         'total', line_total, totals[0], totals[1], branch_total, totals[2], totals[3]))
     cover_hit = sum(covers.values())
     out.append('cover points %d/%d' % (cover_hit, len(covers)))
+    missing_covers = [name for name in required if name not in present]
+    if missing_covers:
+        out.append('cover points missing from the data: ' + ' '.join(missing_covers))
+    if required and not covers:
+        out.append('no cover point in the data')
     if missing_sources:
         out.append('RTL files without coverage points: ' + ' '.join(missing_sources))
 
@@ -239,7 +272,7 @@ def main():
             out.append('  ' + name)
 
     verdict = line_total >= TARGET and branch_total >= TARGET and cover_hit == len(covers) \
-        and not missing_sources
+        and not missing_sources and not missing_covers and (covers or not required)
     out.append('')
     out.append('coverage %s: lines %.1f%%, branches %.1f%% (target %.0f%%), cover points %d/%d' % (
         'PASS' if verdict else 'FAIL', line_total, branch_total, TARGET, cover_hit, len(covers)))

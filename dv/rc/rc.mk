@@ -55,6 +55,9 @@ $(call rc_add,rejected,rc_rejected,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,abandon_flush,rc_abandon,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,init_busy,rc_init_busy,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,counter_wrap,rc_counter_wrap,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,cmd_busy_commit,rc_cmd_busy_commit,mix,+GAP_PCT=20 +BP_PCT=20 +BUSY_COMMIT_PCT=30)
+$(call rc_add,cmd_early,rc_cmd_early,mix,+GAP_PCT=10 +BP_PCT=20 +EARLY_CMD_PCT=100)
+$(call rc_add,cmd_outcomes,rc_cmd_outcomes,mix,+GAP_PCT=20 +BP_PCT=20)
 
 # reset
 $(call rc_add,reset_mid,rc_mix,reset_mid,+GAP_PCT=20 +BP_PCT=20 +RESETS=3)

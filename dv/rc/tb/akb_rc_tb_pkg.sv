@@ -68,7 +68,7 @@ package akb_rc_tb_pkg;
                                      "CPB_UNDERFLOW", "BOUND_UNMET"};
   localparam logic [31:0] ErrMask = 32'h0000_1FFF;
   localparam int CmdLimit = 16;
-  localparam logic [31:0] ParamsMask = 32'h007F_01FF;
+  localparam logic [31:0] ErrFirstMask = 32'h8000_FF0F;
 
   // bits of each CFG word that the stream configuration defines
   localparam logic [31:0] CfgMasks[12] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
@@ -88,6 +88,14 @@ package akb_rc_tb_pkg;
   localparam int OpFlushAll = 4;
   localparam int OpRead = 5;
 
+  // command outcomes of cg_rc_cmd besides the ops done
+  localparam int CommitBusy = 8;
+  localparam int RefusedBusy = 9;
+  localparam int RefusedStream = 10;
+  localparam int RefusedOp0 = 11;
+  localparam int RefusedOp6 = 12;
+  localparam int RefusedOp7 = 13;
+
   // Run options from plusargs
   class rc_options;
     string       case_path = "";
@@ -100,6 +108,8 @@ package akb_rc_tb_pkg;
     int          stall_cycles = 30_000;
     int          max_errors = 3;
     int          resets = 0;
+    int          busy_commit_pct = 0;
+    int          early_cmd_pct = 0;
 
     function void load();
       void'($value$plusargs("CASE=%s", case_path));
@@ -111,6 +121,8 @@ package akb_rc_tb_pkg;
       void'($value$plusargs("STALL_CYCLES=%d", stall_cycles));
       void'($value$plusargs("MAX_ERRORS=%d", max_errors));
       void'($value$plusargs("RESETS=%d", resets));
+      void'($value$plusargs("BUSY_COMMIT_PCT=%d", busy_commit_pct));
+      void'($value$plusargs("EARLY_CMD_PCT=%d", early_cmd_pct));
       case_name = case_path;
       for (int i = case_path.len() - 1; i >= 0; i--) begin
         if (case_path[i] == "/") begin
@@ -121,9 +133,12 @@ package akb_rc_tb_pkg;
     endfunction
   endclass
 
-  // Failure accounting shared by every component
+  // Failure accounting shared by every component. A missed rate figure is
+  // kept apart from the other failures, so that a coverage run whose only
+  // failures are rate misses can still count its hits.
   class rc_log;
     static int errors = 0;
+    static int rate_misses = 0;
     static int max_errors = 3;
     static bit stop_requested = 0;
 
@@ -131,6 +146,11 @@ package akb_rc_tb_pkg;
       errors++;
       $error("TB FAIL: %s", text);
       if (errors >= max_errors) stop_requested = 1;
+    endfunction
+
+    static function void rate_miss(string text);
+      rate_misses++;
+      $display("TB RATE MISS: %s", text);
     endfunction
 
     static function void note(string text);
@@ -163,6 +183,95 @@ package akb_rc_tb_pkg;
       if (samples != 0) $display("TARGET %s %0d %0d %s", name, worst, limit, worst <= limit ? "pass" : "fail");
     endfunction
 
+  endclass
+
+  // Cover points of the test plan
+  class rc_coverage;
+    int mode;
+    int picture;
+    int error_bit;
+    int outcome;
+
+    covergroup cg_rc_plan;
+      cp_mode: coverpoint mode {
+        bins cqp = {0};
+        bins cbr = {1};
+        bins vbr = {2};
+      }
+      cp_picture: coverpoint picture {
+        bins i = {0};
+        bins p = {1};
+        bins b = {2};
+        bins idr = {3};
+      }
+      x_mode_picture: cross cp_mode, cp_picture;
+    endgroup
+
+    covergroup cg_rc_err;
+      cp_bit: coverpoint error_bit {
+        bins req_stream = {0};
+        bins req_disabled = {1};
+        bins req_type = {2};
+        bins req_range = {3};
+        bins req_order = {4};
+        bins act_count = {5};
+        bins stat_lost = {6};
+        bins stat_stray = {7};
+        bins stat_mbcount = {8};
+        bins stat_aborted = {9};
+        bins cmd_refused = {10};
+        bins cpb_underflow = {11};
+        bins bound_unmet = {12};
+      }
+    endgroup
+
+    // outcome: the op of a command done, or one of the Refused* codes
+    covergroup cg_rc_cmd;
+      cp_outcome: coverpoint outcome {
+        bins commit = {OpCommit};
+        bins init = {OpInit};
+        bins abandon = {OpAbandon};
+        bins flush_all = {OpFlushAll};
+        bins read = {OpRead};
+        bins commit_busy = {CommitBusy};
+        bins refused_busy = {RefusedBusy};
+        bins refused_stream = {RefusedStream};
+        bins refused_op_0 = {RefusedOp0};
+        bins refused_op_6 = {RefusedOp6};
+        bins refused_op_7 = {RefusedOp7};
+      }
+    endgroup
+
+    function new();
+      cg_rc_plan = new;
+      cg_rc_err = new;
+      cg_rc_cmd = new;
+    endfunction
+
+    // An IDR picture is counted apart from the other I pictures
+    function void sample_plan(int plan_mode, int pic_type, bit idr);
+      mode = plan_mode;
+      picture = idr && pic_type == 0 ? 3 : pic_type;
+      cg_rc_plan.sample();
+    endfunction
+
+    function void sample_errors(logic [31:0] bits);
+      for (int i = 0; i < 13; i++) begin
+        if (!bits[i]) continue;
+        error_bit = i;
+        cg_rc_err.sample();
+      end
+    endfunction
+
+    function void sample_command(int value);
+      outcome = value;
+      cg_rc_cmd.sample();
+    endfunction
+
+    function void print();
+      $display("COVER plan %0.1f errors %0.1f commands %0.1f", cg_rc_plan.get_coverage(),
+               cg_rc_err.get_coverage(), cg_rc_cmd.get_coverage());
+    endfunction
   endclass
 
   // APB4 requester
@@ -242,6 +351,16 @@ package akb_rc_tb_pkg;
         rc_log::fail($sformatf("%s of %03x completed without pslverr", what, addr));
     endtask
 
+    // bits that the register table does not define read as zero
+    task expect_zero(logic [11:0] addr, logic [31:0] reserved, string what);
+      logic [31:0] data;
+      read(addr, data);
+      if (interrupted) return;
+      if ((data & reserved) !== 0)
+        rc_log::fail($sformatf("%s: register %03x reads %08x, bits %08x are not defined and must be zero", what,
+                               addr, data, data & reserved));
+    endtask
+
     task expect_read(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, string what);
       logic [31:0] data;
       read(addr, data);
@@ -266,6 +385,9 @@ package akb_rc_tb_pkg;
     bit [383:0]  stream_cfg[256];
     logic [15:0] stream_gen[256];
     int          model_failures;
+    rc_coverage  cov;
+    int          plan_mode[int];
+    bit [127:0]  request_words[$];
     bit          cmd_active;
     int          cmd_op;
     longint      cmd_start;
@@ -306,6 +428,7 @@ package akb_rc_tb_pkg;
       sqp_latency = new("slice_qp_latency_cycles", 128);
       stat_stalls = new("stat_stall_cycles", 0);
       cmd_time = new("command_cycles", CmdLimit);
+      cov = new;
       on_reset();
     endfunction
 
@@ -314,6 +437,8 @@ package akb_rc_tb_pkg;
       cmd_active = 0;
       foreach (staging[i]) staging[i] = '0;
       foreach (stream_gen[i]) stream_gen[i] = '0;
+      plan_mode.delete();
+      request_words.delete();
       requests = 0;
       answers = 0;
       act_beats = 0;
@@ -357,6 +482,7 @@ package akb_rc_tb_pkg;
             foreach (staging[i]) cfg[32*i+:32] = staging[i];
             stream_cfg[stream] = cfg;
             stream_gen[stream]++;
+            plan_mode[plan_key(stream, stream_gen[stream])] = cfg[2:1];
             rc_model_commit(stream, cfg);
           end
           OpInit: expect_refused = rc_model_init(stream) == 0;
@@ -369,6 +495,26 @@ package akb_rc_tb_pkg;
       if (refused != expect_refused)
         rc_log::fail($sformatf("CMD op %0d stream %0d at cycle %0d: pslverr %0d, the model expects %0d", op, stream,
                                vif.cycle, refused, expect_refused));
+      else
+        sample_command(op, stream, refused);
+    endfunction
+
+    // A stream counts as busy from its first slice's request to its report
+    function void sample_command(int op, int stream, bit refused);
+      if (!refused) begin
+        cov.sample_command(op);
+        if (op == OpCommit && pictures_open[stream] > 0) cov.sample_command(CommitBusy);
+      end else if (op == 0 || op > OpRead) begin
+        cov.sample_command(op == 0 ? RefusedOp0 : op == 6 ? RefusedOp6 : RefusedOp7);
+      end else if (stream >= num_streams) begin
+        cov.sample_command(RefusedStream);
+      end else if (op == OpInit && stream_gen[stream] != 0) begin
+        cov.sample_command(RefusedBusy);
+      end
+    endfunction
+
+    function int plan_key(int stream, logic [15:0] gen);
+      return stream * 65536 + int'(gen);
     endfunction
 
     // The block retires abandoned heads and sends their reports while the
@@ -425,14 +571,19 @@ package akb_rc_tb_pkg;
 
     function void output_edge();
       bit [127:0] sqp;
+      bit [127:0] req;
       bit [63:0] mbqp;
       bit [255:0] rpt;
+      int key;
       if (vif.sqp_tvalid === 1'b1 && vif.sqp_tready === 1'b1) begin
         sqp = vif.sqp_tdata;
         answers++;
         last_output = vif.cycle;
         if (rc_model_check_sqp(sqp) != 0) model_failed("sqp", $sformatf("%032x", sqp));
         rc_env_on_sqp(sqp);
+        req = request_words.size() != 0 ? request_words.pop_front() : '0;
+        key = plan_key(sqp[31:24], sqp[79:64]);
+        if (sqp[13] && plan_mode.exists(key)) cov.sample_plan(plan_mode[key], sqp[17:16], req[10]);
         if (sqp[12] && !sqp[13]) pictures_open[sqp[31:24]]--;
         if (request_cycle.size() != 0) begin
           if (request_idle[0]) sqp_latency.add(vif.cycle - request_cycle[0], vif.cycle);
@@ -496,6 +647,7 @@ package akb_rc_tb_pkg;
       if (vif.req_tvalid === 1'b1 && vif.req_tready === 1'b1) begin
         req = vif.req_tdata;
         requests++;
+        request_words.push_back(req);
         rc_model_request(req);
         rc_env_req_taken();
         request_cycle.push_back(vif.cycle);
@@ -555,6 +707,9 @@ package akb_rc_tb_pkg;
     bit          actions_running;
     int          gap_pct;
     int          bp_pct;
+    int          busy_commits;
+    int          early_commands;
+    int          early_waiting;
 
     function new(virtual akb_rc_tb_if vif, int num_streams, int slices_in_flight);
       this.vif = vif;
@@ -702,6 +857,7 @@ package akb_rc_tb_pkg;
     task command(int op, int stream, bit [127:0] data, bit [383:0] cfg);
       int max_wait = 16;
       int start_epoch = epoch;
+      bit early = 0;
       logic [31:0] value;
       if (op == OpCommit)
         for (int i = 0; i < 12; i++) begin
@@ -710,10 +866,16 @@ package akb_rc_tb_pkg;
         end
 
       // A request that has no slice QP yet may be dispatched before or after
-      // the marks, so we wait for every response first. The statistics input
-      // is then held idle while the slices of the stream retire.
+      // the marks, so we wait for every response first, unless the test asks
+      // for commands with requests waiting. The statistics input is then
+      // held idle while the slices of the stream retire.
       if (op == OpAbandon || op == OpFlushAll) begin
-        while (mon.requests != mon.answers) begin
+        if (opt.early_cmd_pct != 0) early = $urandom_range(99) < opt.early_cmd_pct;
+        if (early) begin
+          early_commands++;
+          if (mon.requests != mon.answers) early_waiting++;
+        end
+        while (!early && mon.requests != mon.answers) begin
           @(posedge vif.clk);
           if (epoch != start_epoch) return;
         end
@@ -723,6 +885,10 @@ package akb_rc_tb_pkg;
           if (epoch != start_epoch) return;
         end
         @(posedge vif.clk);
+
+        // An early command has not waited for the responses, so we give the
+        // feedback unit time to finish the last record before the marks.
+        if (early) repeat (16) @(posedge vif.clk);
         max_wait = op == OpAbandon ? slices_in_flight + 16 : num_streams + slices_in_flight + 16;
       end
       apb.access(RegCmd, 1, {16'h0, 8'(stream), 5'h0, 3'(op)}, max_wait);
@@ -763,6 +929,49 @@ package akb_rc_tb_pkg;
       end
     endtask
 
+    // COMMIT to a stream whose picture is open. Every request is answered
+    // first and the statistics input is held idle until no report has moved
+    // for 64 cycles, so that neither a plan nor a completion job can race
+    // the command and the model knows which configuration each one reads.
+    // Only fields that the scenario generator never reads are changed.
+    task busy_commit(int stream);
+      int start_epoch = epoch;
+      int quiet = 0;
+      bit [383:0] cfg = mon.stream_cfg[stream];
+      while (mon.requests != mon.answers) begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+      end
+      stat_pause = 1;
+      while (quiet < 64) begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+        quiet = stat_have || vif.rpt_tvalid === 1'b1 ? 0 : quiet + 1;
+      end
+
+      // bu_step, bu_tol, max_dqp, alpha, smooth, act_weight, gain, aq_limit,
+      // vbr_decay and qp_init
+      cfg[7:5] = 3'($urandom_range(1, 3));
+      cfg[15:8] = 8'($urandom_range(16, 64));
+      cfg[5*32+24+:6] = 6'($urandom_range(2, 10));
+      cfg[7*32+12+:10] = 10'($urandom_range(240, 272));
+      cfg[7*32+22+:9] = 9'($urandom_range(64, 160));
+      cfg[8*32+:9] = 9'($urandom_range(0, 256));
+      cfg[8*32+9+:9] = 9'($urandom_range(128, 256));
+      cfg[8*32+24+:4] = 4'($urandom_range(2, 8));
+      cfg[8*32+28+:4] = 4'($urandom_range(3, 6));
+      for (int t = 0; t < 3; t++) cfg[(9+t)*32+24+:7] = 7'($urandom_range(26, 34));
+
+      for (int i = 0; i < 12; i++) begin
+        apb.write(RegCfg0 + 12'(4 * i), cfg[32*i+:32]);
+        if (epoch != start_epoch) return;
+      end
+      apb.access(RegCmd, 1, {16'h0, 8'(stream), 5'h0, 3'(OpCommit)});
+      stat_pause = 0;
+      if (epoch != start_epoch) return;
+      busy_commits++;
+    endtask
+
     task run_actions();
       bit [127:0] data;
       bit [383:0] cfg;
@@ -777,6 +986,13 @@ package akb_rc_tb_pkg;
         if (!checked && !(kind == ActCmd && arg0 == OpCommit)) begin
           checked = 1;
           check_registers("start");
+          if (epoch != start_epoch) break;
+        end
+
+        // a later slice's stream has an open picture
+        if (kind == ActReq && opt.busy_commit_pct != 0 && !data[11] && data[7:0] < num_streams
+            && mon.stream_gen[data[7:0]] != 0 && $urandom_range(99) < opt.busy_commit_pct) begin
+          busy_commit(data[7:0]);
           if (epoch != start_epoch) break;
         end
 
@@ -805,19 +1021,39 @@ package akb_rc_tb_pkg;
     // the check, as it ends the actions.
     task check_registers(string when);
       logic [31:0] params = {9'h0, 7'(slices_in_flight), 7'h0, 9'(num_streams)};
-      logic [11:0] unmapped[5] = '{12'h028, 12'h03C, 12'h070, 12'h09C, 12'(4 * $urandom_range(12'h0A0 / 4, 12'hFFC / 4))};
+      logic [11:0] unmapped[$] = '{12'h028, 12'h02C, 12'h030, 12'h034, 12'h038, 12'h03C, 12'h070, 12'h074, 12'h078,
+                                   12'h07C, 12'h09C};
+      logic [11:0] registers[$] = '{RegId, RegVersion, RegCtrl, RegStatus, RegErr, RegErrFirst, RegIrqEn, RegParams,
+                                    RegCmd, RegCfgGen, RegCfg0 + 12'h14, RegCounter0 + 12'h8};
+      logic [31:0] first;
       int start_epoch = epoch;
       int stream;
       int committed[$];
+      repeat (3) unmapped.push_back(12'(4 * $urandom_range(12'h0A0 / 4, 12'hFFC / 4)));
 
-      // read-only values
+      // read-only values, which ignore writes
       apb.expect_read(RegId, 32'h414B_5243, '1, {when, ": ID"});
       apb.expect_read(RegVersion, 32'h0001_0000, '1, {when, ": VERSION"});
-      apb.expect_read(RegParams, params, ParamsMask, {when, ": PARAMS"});
+      apb.expect_read(RegParams, params, '1, {when, ": PARAMS"});
       apb.write(RegId, 32'h0);
+      apb.write(RegVersion, 32'h0);
       apb.write(RegParams, ~params);
       apb.expect_read(RegId, 32'h414B_5243, '1, {when, ": ID after a write"});
-      apb.expect_read(RegParams, params, ParamsMask, {when, ": PARAMS after a write"});
+      apb.expect_read(RegVersion, 32'h0001_0000, '1, {when, ": VERSION after a write"});
+      apb.expect_read(RegParams, params, '1, {when, ": PARAMS after a write"});
+      if (epoch != start_epoch) return;
+
+      // The block is idle with an empty queue at both checks
+      apb.expect_read(RegStatus, 32'h3, '1, {when, ": STATUS"});
+      apb.write(RegStatus, 32'hFFFF_FFFF);
+      apb.expect_read(RegStatus, 32'h3, '1, {when, ": STATUS after a write"});
+      apb.read(RegErrFirst, first);
+      if (epoch != start_epoch) return;
+      if ((first & ~ErrFirstMask) !== 0)
+        rc_log::fail($sformatf("%s: ERR_FIRST reads %08x, bits %08x are not defined and must be zero", when, first,
+                               first & ~ErrFirstMask));
+      apb.write(RegErrFirst, ~first);
+      apb.expect_read(RegErrFirst, first, '1, {when, ": ERR_FIRST after a write"});
       if (epoch != start_epoch) return;
 
       // CTRL keeps ENABLE alone
@@ -840,8 +1076,9 @@ package akb_rc_tb_pkg;
 
       // staging words, all strobes and then random ones, against the shadow
       for (int i = 0; i < 12; i++) begin
-        apb.write(RegCfg0 + 12'(4 * i), $urandom());
+        apb.write(RegCfg0 + 12'(4 * i), i < 5 ? $urandom() : 32'hFFFF_FFFF);
         apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i], $sformatf("%s: CFG%0d", when, i));
+        apb.expect_zero(RegCfg0 + 12'(4 * i), ~CfgMasks[i], $sformatf("%s: CFG%0d after writing every bit", when, i));
         if (epoch != start_epoch) return;
       end
       for (int i = 0; i < 12; i++) begin
@@ -853,27 +1090,31 @@ package akb_rc_tb_pkg;
 
       // unmapped and unaligned addresses complete with an error and change nothing
       foreach (unmapped[i]) apb.expect_error(unmapped[i], 0, '0, {when, ": read"});
-      apb.expect_error(unmapped[$urandom_range(4)], 1, $urandom(), {when, ": write"});
-      apb.expect_error(RegId + 12'h1, 0, '0, {when, ": unaligned read"});
+      apb.expect_error(unmapped[$urandom_range(unmapped.size() - 1)], 1, $urandom(), {when, ": write"});
+      foreach (registers[i]) apb.expect_error(registers[i] + 12'($urandom_range(1, 3)), 0, '0, {when, ": unaligned read"});
       apb.expect_error(RegCtrl + 12'h2, 1, 32'h0, {when, ": unaligned write"});
       apb.expect_error(RegIrqEn + 12'h1, 1, ~irq_enable, {when, ": unaligned write"});
       apb.expect_error(RegCfg0 + 12'h3, 1, ~mon.staging[0], {when, ": unaligned write"});
+      apb.expect_error(RegErr + 12'h2, 1, 32'hFFFF_FFFF, {when, ": unaligned write"});
+      apb.expect_error(RegCmd + 12'h1, 1, {16'h0, 8'h0, 5'h0, 3'(OpRead)}, {when, ": unaligned write"});
       apb.expect_read(RegCtrl, 32'h1, '1, {when, ": CTRL after an unaligned write"});
       apb.expect_read(RegIrqEn, irq_enable, '1, {when, ": IRQ_EN after an unaligned write"});
       apb.expect_read(RegCfg0, mon.staging[0], CfgMasks[0], {when, ": CFG0 after an unaligned write"});
       if (epoch != start_epoch) return;
 
-      // READ of a committed stream
+      // READ of a committed stream, written with the undefined bits of CMD set
       foreach (mon.stream_gen[i]) if (i < num_streams && mon.stream_gen[i] != 0) committed.push_back(i);
       if (committed.size() == 0) return;
       stream = committed[$urandom_range(committed.size() - 1)];
-      apb.write(RegCmd, {16'h0, 8'(stream), 5'h0, 3'(OpRead)});
+      apb.write(RegCmd, {16'hFFFF, 8'(stream), 5'h1F, 3'(OpRead)});
       if (epoch != start_epoch) return;
-      apb.expect_read(RegCmd, {15'h0, 1'b0, 8'(stream), 5'h0, 3'(OpRead)}, 32'h0001_FF07, {when, ": CMD after a READ"});
+      apb.expect_read(RegCmd, {15'h0, 1'b0, 8'(stream), 5'h0, 3'(OpRead)}, '1, {when, ": CMD after a READ"});
       apb.expect_read(RegCfgGen, 32'(mon.stream_gen[stream]), 32'h0000_FFFF,
                       $sformatf("%s: CFG_GEN after a READ of stream %0d", when, stream));
       for (int i = 0; i < 12; i++) begin
         apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i],
+                        $sformatf("%s: CFG%0d after a READ of stream %0d", when, i, stream));
+        apb.expect_zero(RegCfg0 + 12'(4 * i), ~CfgMasks[i],
                         $sformatf("%s: CFG%0d after a READ of stream %0d", when, i, stream));
         if (epoch != start_epoch) return;
       end
@@ -905,6 +1146,7 @@ package akb_rc_tb_pkg;
       apb.read(RegErr, err);
       expected = rc_model_err_bits() & ErrMask;
       if ((err & ErrMask) !== expected) rc_log::fail($sformatf("ERR reads %04x, expected %04x", err, expected));
+      mon.cov.sample_errors(err & expected);
       check_expected_errors(err);
       check_act_count_slices();
       apb.read(RegErrFirst, first);
@@ -963,8 +1205,30 @@ package akb_rc_tb_pkg;
         line = rc_env_target(i);
         if (line == "") break;
         $display("%s", line);
-        if (line.substr(line.len() - 4, line.len() - 1) == "fail") rc_log::fail(line);
+        if (line.substr(line.len() - 4, line.len() - 1) != "fail") continue;
+        if (rate_figure(line)) rc_log::rate_miss(line);
+        else rc_log::fail(line);
       end
+    endfunction
+
+    // The CPB mismatch and exact-QP figures check the block's values, the
+    // others judge the rate control itself
+    function bit rate_figure(string line);
+      string names[6] = '{"cbr_rate_pct", "cbr_window_pct", "cbr_underflows", "cbr_overflows", "vbr_rate_pct",
+                          "vbr_underflows"};
+      foreach (names[i])
+        if (line.len() > names[i].len() + 7 && line.substr(7, 7 + names[i].len()) == {names[i], "."}) return 1;
+      return 0;
+    endfunction
+
+    // A test that asks for a command scenario must have made it
+    function void check_scenarios();
+      if (busy_commits != 0 || early_commands != 0)
+        $display("TB COMMANDS busy commits %0d, early ABANDON or FLUSH_ALL %0d, with requests waiting %0d",
+                 busy_commits, early_commands, early_waiting);
+      if (opt.busy_commit_pct != 0 && busy_commits == 0) rc_log::fail("no COMMIT was sent to a busy stream");
+      if (opt.early_cmd_pct != 0 && early_waiting == 0)
+        rc_log::fail("no ABANDON or FLUSH_ALL was sent while a request waited for its response");
     endfunction
 
     // Port targets. The case names the figures that must have samples.
@@ -1095,13 +1359,29 @@ package akb_rc_tb_pkg;
       endcase
       check_end();
       check_registers("end");
+      check_scenarios();
       mon.cmd_time.print();
       print_targets();
       if (mon.measure) check_port_targets();
-      $display("TB SUMMARY test=%s case=%s seed=%0d requests=%0d qps=%0d records=%0d reports=%0d errors=%0d", opt.test,
-               opt.case_name, opt.seed, mon.requests, mon.mbqp_beats, mon.records, mon.reports, rc_log::errors);
+      mon.cov.print();
+      $display("TB SUMMARY test=%s case=%s seed=%0d requests=%0d qps=%0d records=%0d reports=%0d errors=%0d rate_misses=%0d",
+               opt.test, opt.case_name, opt.seed, mon.requests, mon.mbqp_beats, mon.records, mon.reports,
+               rc_log::errors, rc_log::rate_misses);
       if (rc_log::errors != 0) $fatal(1, "FAILED %s", opt.test);
-      $display("TB END test=%s: no testbench check failed", opt.test);
+
+      // No coverage file is written after $fatal under Verilator, so a
+      // coverage run whose only failures are missed rate figures ends with
+      // $finish and a TB END line that names the misses. The simulator's run
+      // of the test still fails.
+      if (rc_log::rate_misses == 0) begin
+        $display("TB END test=%s: no testbench check failed", opt.test);
+      end else begin
+`ifdef VERILATOR
+        $display("TB END test=%s: %0d rate figures missed, no other check failed", opt.test, rc_log::rate_misses);
+`else
+        $fatal(1, "FAILED %s: %0d rate figures missed", opt.test, rc_log::rate_misses);
+`endif
+      end
       $finish;
     endtask
   endclass
