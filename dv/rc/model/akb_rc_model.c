@@ -97,6 +97,7 @@ typedef struct {
 
 typedef struct {
     uint32_t position, bits, mbs;
+    int lost;
 } bits_point;
 
 typedef struct slice {
@@ -135,7 +136,7 @@ typedef struct picture {
     uint16_t observed_gen, observed_completions;
     int qp, unmet, mode, alpha, lo, hi, bu_step, bu_tol, aq_strength, aq_limit;
     uint32_t bu_size, target, target_mb, position;
-    int32_t log_target_mb, log_pic_mbs;
+    int32_t log_unit_target, log_predicted, log_pic_mbs;
     int64_t upper_mb;
     uint16_t cfg_gen, completions;
 
@@ -244,7 +245,7 @@ static struct {
     size_t epoch_count, epoch_capacity;
 
     size_t request_number, picture_number;
-    int failures, unreported;
+    int failures, unreported, trace;
     char message[512];
 } model;
 
@@ -344,6 +345,8 @@ uint32_t rc_model_exp2(int64_t value)
 }
 
 static int64_t divr(int64_t a, int64_t b) { return clamp64(floor_div(2 * a + b, 2 * b), -128, 127); }
+
+static int64_t divc(int64_t a, int64_t b) { return clamp64(floor_div(a + b - 1, b), -128, 127); }
 
 static int qp_for(int64_t complexity, int64_t bits, int alpha)
 {
@@ -609,7 +612,7 @@ static void trim(void)
 
 static void record_bits(picture *p)
 {
-    bits_point point = {model.position, sat32(p->bits), sat32(p->records)};
+    bits_point point = {model.position, sat32(p->bits), sat32(p->records), p->lost};
     if (p->point_count > 0 && p->points[p->point_count - 1].position == model.position) {
         p->points[p->point_count - 1] = point;
         return;
@@ -620,7 +623,7 @@ static void record_bits(picture *p)
 
 static bits_point snapshot(const picture *p, uint32_t position)
 {
-    bits_point none = {position, 0, 0};
+    bits_point none = {position, 0, 0, 0};
     size_t lo = 0, hi = p->point_count;
     while (lo < hi) {
         size_t mid = (lo + hi) / 2;
@@ -878,8 +881,10 @@ static int64_t projection(const picture *slot, const model_state *state, uint32_
     bits_point snap = snapshot(slot, position);
     int64_t rem = (int64_t)slot->pic_mbs - snap.mbs, share = 0;
     int t = slot->pic_type;
+    if (snap.lost)
+        return slot->target;
     if (rem > 0)
-        share = rc_model_exp2((int64_t)slot->log_target_mb + rc_model_log2((uint64_t)rem) - slot->log_pic_mbs);
+        share = rc_model_exp2((int64_t)slot->log_unit_target + rc_model_log2((uint64_t)rem) - slot->log_pic_mbs);
     return (int64_t)snap.bits + share + slot->extra_bits + (state->NMv[t] ? state->NM[t] : 0);
 }
 
@@ -905,6 +910,8 @@ static void compute_plan(picture *p, const rc_config *c, const model_state *stat
         p->target = 0;
         p->target_mb = 1;
         p->upper_mb = 0;
+        p->log_unit_target = 0;
+        p->log_predicted = 0;
     } else {
         int64_t R = c->rate_bits, B = c->cpb_size, k = (int64_t)slots;
         int64_t arrival = c->mode == MODE_VBR ? c->peak_bits : R;
@@ -948,8 +955,13 @@ static void compute_plan(picture *p, const rc_config *c, const model_state *stat
             p->qp = (int)clamp64(q, p->lo, p->hi);
             p->unmet = p->qp < qlo || (cbr_bound && p->qp > qp_for(Lc, Lmb, p->alpha));
         }
+
+        /* share the issue side steers to, and the model's bits at the plan QP */
+        p->log_unit_target = rc_model_log2((uint64_t)(p->upper_mb > 0 ? min64(Tmb, p->upper_mb) : Tmb));
+        p->log_predicted = p->log_unit_target;
+        if (state->Lv[t])
+            p->log_predicted = (int32_t)sat_signed(Lc - asr(p->alpha * asr((int64_t)(p->qp - 4) * 683, 4), 8), 20);
     }
-    p->log_target_mb = rc_model_log2(p->target_mb);
 }
 
 void rc_model_projection_counts(int stream, uint32_t *partial, uint32_t *moved, uint32_t *over_moved)
@@ -989,6 +1001,12 @@ static void plan(picture *p, const rc_config *c, const model_state *state, size_
     } else {
         compute_plan(p, c, state, slots, projected);
     }
+    if (model.trace)
+        printf("MODEL plan picture %zu stream %d position %u completions %u: slots %zu PROJ %lld (T %lld) cpb %lld "
+               "target %u Tmb %u LOG2(Tbu) %d LP %d Umb %lld qp %d unmet %d\n",
+               p->number, p->stream, p->position, p->completions, slots, (long long)projected, (long long)targets,
+               (long long)state->cpb, p->target, p->target_mb, p->log_unit_target, p->log_predicted,
+               (long long)p->upper_mb, p->qp, p->unmet);
     e->lastqp[p->pic_type] = p->qp;
     e->lastv[p->pic_type] = 1;
     if (p->unmet)
@@ -1106,14 +1124,15 @@ static void partition(picture *p)
         slice *s = p->slices[p->slices_partitioned];
         s->decision_first = p->decision_count;
         add_decision(p, s, 0, 0);
-        if (p->bu_size > 0) {
-            uint32_t offset = p->bu_size - s->m_start % p->bu_size;
-            for (; offset < s->slice_mbs; offset += p->bu_size)
-                add_decision(p, s, offset, 0);
-        } else if (p->mode == MODE_CBR || p->mode == MODE_VBR) {
-            uint32_t offset = p->width_mbs - s->m_start % p->width_mbs;
-            for (; offset < s->slice_mbs; offset += p->width_mbs)
-                add_decision(p, s, offset, 1);
+        {
+            uint32_t guard_every = p->mode == MODE_CBR || p->mode == MODE_VBR ? max64(p->width_mbs, 32) : 0;
+            for (uint32_t offset = 1; offset < s->slice_mbs; offset++) {
+                uint32_t m = s->m_start + offset;
+                if (p->bu_size > 0 && m % p->bu_size == 0)
+                    add_decision(p, s, offset, 0);
+                else if (guard_every > 0 && m % guard_every == 0)
+                    add_decision(p, s, offset, 1);
+            }
         }
         s->decision_count = p->decision_count - s->decision_first;
         s->partitioned = 1;
@@ -1140,36 +1159,51 @@ static void partition(picture *p)
 static void decide(const picture *p, decision *d, int qc, uint32_t position)
 {
     bits_point snap = snapshot(p, position);
-    int64_t rem, dq, ls0, ls, lp, q;
-    uint64_t proj;
+    int64_t rem, scale, ls0, lp, le, lg0, q;
+    uint64_t proj, gproj;
     d->guard = d->unmet = 0;
     if (p->mode == MODE_CQP || p->mode == MODE_RESERVED) {
         d->qp = qc;
         return;
     }
     rem = max64((int64_t)p->pic_mbs - snap.mbs, 1);
-    dq = asr((int64_t)(qc - p->qp) * 683, 4);
-    ls0 = (int64_t)p->log_target_mb + rc_model_log2((uint64_t)rem) - p->log_pic_mbs;
-    ls = ls0 - asr(p->alpha * dq, 8);
-    proj = (uint64_t)snap.bits + rc_model_exp2(ls);
+    scale = asr(p->alpha * asr((int64_t)(qc - p->qp) * 683, 4), 8);
+    ls0 = (int64_t)p->log_unit_target + rc_model_log2((uint64_t)rem) - p->log_pic_mbs;
+    proj = (uint64_t)snap.bits + rc_model_exp2(ls0 - scale);
     lp = rc_model_log2(proj);
-    if ((int64_t)proj > p->upper_mb) {
+
+    /* the guard's rate: the model's, or the returned records' once a row is back */
+    le = (int64_t)p->log_predicted - p->log_pic_mbs;
+    if (snap.mbs >= p->width_mbs)
+        le = max64(le, (int64_t)rc_model_log2(snap.bits) - rc_model_log2(snap.mbs));
+    lg0 = le + rc_model_log2((uint64_t)rem);
+    gproj = (uint64_t)snap.bits + rc_model_exp2(lg0 - scale);
+
+    if ((int64_t)gproj > p->upper_mb) {
         int64_t room = p->upper_mb - snap.bits;
         d->guard = 1;
         if (room <= 0)
             q = 51;
         else
-            q = max64(p->qp + divr(6 * (ls0 - rc_model_log2((uint64_t)room)), p->alpha), qc + 1);
+            q = max64(p->qp + divc(6 * (lg0 - rc_model_log2((uint64_t)room)), p->alpha), qc + 1);
         d->unmet = room <= 0 || q > p->hi;
     } else if (d->guard_start)
         q = qc;
-    else if (lp > (int64_t)p->log_target_mb + p->bu_tol)
+    else if (lp > (int64_t)p->log_unit_target + p->bu_tol)
         q = qc + p->bu_step;
-    else if (lp < (int64_t)p->log_target_mb - p->bu_tol)
+    else if (lp < (int64_t)p->log_unit_target - p->bu_tol)
         q = qc - p->bu_step;
     else
         q = qc;
     d->qp = (int)clamp64(q, p->lo, p->hi);
+    if (model.trace)
+        printf("MODEL decision picture %zu stream %d m %u position %u: bits %u mbs %u qc %d qb %d ls0 %lld "
+               "proj %llu lp %lld LOG2(Tbu) %d LP %d le %lld lg0 %lld gproj %llu Umb %lld guard_start %d guard %d "
+               "unmet %d qp %d\n",
+               p->number, p->stream, d->m, position, snap.bits, snap.mbs, qc, p->qp, (long long)ls0,
+               (unsigned long long)proj, (long long)lp, p->log_unit_target, p->log_predicted, (long long)le,
+               (long long)lg0, (unsigned long long)gproj, (long long)p->upper_mb, d->guard_start, d->guard, d->unmet,
+               d->qp);
 }
 
 /* Decide basic units in order; those below force_limit take the current
@@ -1666,6 +1700,7 @@ void rc_model_reset(int num_streams, int slices_in_flight)
 {
     free_all();
     model.num_streams = num_streams < 1 ? 1 : num_streams > MAX_STREAMS ? MAX_STREAMS : num_streams;
+    model.trace = getenv("AKB_RC_MODEL_TRACE") != NULL;
     model.slices_in_flight = slices_in_flight < 1 ? 1 : slices_in_flight;
 }
 

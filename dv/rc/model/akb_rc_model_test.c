@@ -170,12 +170,10 @@ static void rate_pictures(void)
     expect("picture 0 target", get(sqp, 96, 32), 98904);
     expect("picture 0 cfg_gen", get(sqp, 64, 16), 1);
     activity(4);
-    /* m = 2 is a guard start: proj = EXP2(LOG2(98904)) is under
-       Umb = 200000 - 50000, so the QP stays */
     for (int i = 0; i < 4; i++) {
         expect("picture 0 mbqp", rc_model_next_mbqp(mbqp, &last), 1);
         expect("picture 0 mb qp", get(mbqp, 0, 7), 30);
-        expect("picture 0 bu_start", get(mbqp, 7, 1), i == 0 || i == 2);
+        expect("picture 0 bu_start", get(mbqp, 7, 1), i == 0);
         expect("picture 0 guard", get(mbqp, 56, 2), 0);
     }
     expect("picture 0 tlast", (unsigned long long)last, 1);
@@ -439,28 +437,23 @@ static void projection_plan(void)
 
 /* CBR I picture of 8160 macroblocks, 120 a row, basic units off. With
    rate 100000, CPB 1600000 at 1100000 and tmin 400000: dev = 300000,
-   rel = 47, T = 112632, so Tmb = tmin = 400000 and
-   Umb = 1100000 - 200000 = 900000. The QP is qp_init 30. */
+   rel = 47, T = 112632, so Tmb = Tbu = tmin = 400000 and
+   Umb = 1100000 - 200000 = 900000. The QP is qp_init 30 and, with no
+   model, LP = LOG2(Tbu) = 4762. Content at three times the model, 147 bits
+   a macroblock, comes back 600 macroblocks behind the QPs. */
 static void guard_example(void)
 {
     static const struct {
         unsigned row, mbs, bits;
         int qp, guard;
     } rows[] = {
-        /* m 3600: rem 5160, ls0 = 4591, share 248328, proj 689328 */
-        {30, 3000, 441000, 30, 0},
-        /* rem 3360, ls0 4436, proj 870544 */
-        {45, 4800, 706000, 30, 0},
-        {49, 4800, 706000, 30, 0},
-        /* rem 2760, ls0 4362, proj 927944 > Umb, room 106000,
-           ls0 - LOG2(room) = 90, q = max(30 + DIVR(540, 256), 31) = 32 */
-        {50, 5400, 794000, 32, 1},
-        /* No new records. At qc 32, d = 85 and ls = 4277, so
-           proj = 794000 + 106696 = 900696 is still over:
-           q = max(32, 33) = 33 */
-        {51, 5400, 794000, 33, 1},
-        /* d = 128, proj = 888712, under */
-        {52, 5400, 794000, 33, 0},
+        /* le = LOG2(17647) - LOG2(120) = 1838, lg0 = 1838 + LOG2(8040) = 5157,
+           gproj = 17647 + EXP2(5157) = 1173551, room = 882353,
+           LOG2(room) = 5054, q = max(30 + DIVC(618, 256), 31) = 33 */
+        {6, 120, 17647, 33, 1},
+        /* le 1838, lg0 5151, d = 128, gproj = 835134: under, and a guard
+           start keeps the QP */
+        {7, 240, 35294, 33, 0},
     };
     uint32_t cfg[12], sqp[4], beat[2];
     unsigned m = 0, returned = 0;
@@ -476,13 +469,13 @@ static void guard_example(void)
     expect("guard example qp", get(sqp, 0, 7), 30);
     expect("guard example target", get(sqp, 96, 32), 112632);
 
-    /* Rows before 30 see no records: proj is about Tmb and a guard start
-       keeps the QP, although lp is far under LOG2(Tmb) - bu_tol. */
+    /* Rows 1 to 5 see no record: gproj = EXP2(4762 - LOG2(8160) + LOG2(8160))
+       = 395616, and each guard start keeps the QP. */
     for (size_t i = 0; i < sizeof rows / sizeof rows[0]; i++) {
         unsigned start = 120 * rows[i].row;
         char what[64];
-        if (m < start) {
-            issue_range("guard example", m, start, 8160, beat);
+        for (; m < start; m += 120) {
+            issue_range("guard example", m, m + 120, 8160, beat);
             expect("guard example row before", get(beat, 9, 7), 30);
             expect("guard example row before guard", get(beat, 56, 1), 0);
         }
@@ -502,6 +495,34 @@ static void guard_example(void)
     expect("guard example ERR", rc_model_err_bits(), 0);
 }
 
+/* A picture in flight with a slice retired as lost counts at its T */
+static void projection_lost(void)
+{
+    uint32_t cfg[12], sqp[4];
+
+    rc_model_reset(4, 8);
+    config(cfg, 0);
+    rc_model_commit(0, cfg);
+    request(0, 0, 1, 1, 0, 0, 2);
+    request(0, 0, 1, 0, 1, 2, 2);
+    expect("lost proj 0 sqp", rc_model_next_sqp(sqp), 1);
+    expect("lost proj 0 second sqp", rc_model_next_sqp(sqp), 1);
+    activity(2);
+    activity(2);
+    while (rc_model_next_mbqp(sqp, &(int){0}))
+        ;
+
+    /* A record of the second slice retires the first as lost. Counted
+       from its records, PROJ would be 60000 + EXP2(4246 + LOG2(3) - 512)
+       and T 93692; at its T of 98904, F = 201096 and T = 98904. */
+    mb_record(2, 60000);
+    request(0, 0, 0, 1, 1, 0, 4);
+    expect("lost proj 1 sqp", rc_model_next_sqp(sqp), 1);
+    expect("lost proj 1 position", get(sqp, 32, 32), 1);
+    expect("lost proj 1 target", get(sqp, 96, 32), 98904);
+    expect("lost proj ERR", rc_model_err_bits(), 1u << 6);
+}
+
 /* Guard decisions that cannot meet the bound, on pictures of four
    macroblocks: Tmb = 98904, Umb = 150000, QP range 10 to 45 */
 static void guard_unmet(void)
@@ -509,10 +530,10 @@ static void guard_unmet(void)
     uint32_t cfg[12], sqp[4], beat[2];
     int last;
 
-    /* Basic units off, guard start at m = 2. Two records of 80000 bits:
+    /* Basic units of two. Two records of 80000 bits:
        room = 150000 - 160000 <= 0, so q = 51, clipped to 45, unmet. */
     rc_model_reset(4, 8);
-    config(cfg, 0);
+    config(cfg, 2);
     rc_model_commit(0, cfg);
     request(0, 0, 1, 1, 1, 0, 4);
     expect("room <= 0 sqp", rc_model_next_sqp(sqp), 1);
@@ -530,9 +551,10 @@ static void guard_unmet(void)
     expect("room <= 0 beat 3 flags", get(beat, 56, 2), 3);
     expect("room <= 0 ERR", rc_model_err_bits(), 1u << 12);
 
-    /* Basic units of two. 149000 bits back: proj = 149000 + EXP2(3990)
-       = 197920, room = 1000, 6 * (3990 - LOG2(1000)) = 8634,
-       q = 30 + DIVR(8634, 256) = 64 > hi, so 45 and unmet. */
+    /* 149000 bits back in a row's worth of records: LP = LOG2(Tbu) = 4246,
+       le = max(4246 - 512, LOG2(149000) - LOG2(2)) = 4140, lg0 = 4396,
+       gproj = 296656, room = 1000, 6 * (4396 - LOG2(1000)) = 11070,
+       q = 30 + DIVC(11070, 256) = 74 > hi, so 45 and unmet. */
     rc_model_reset(4, 8);
     config(cfg, 2);
     rc_model_commit(0, cfg);
@@ -880,6 +902,7 @@ int main(void)
     errors();
     follow_p();
     projection_plan();
+    projection_lost();
     guard_example();
     guard_unmet();
     rejected();
