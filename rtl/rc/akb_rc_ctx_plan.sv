@@ -128,6 +128,7 @@ module akb_rc_ctx_plan
   rc_type_model_t slot_model;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [MbW:0] remaining;
+  wide_t in_flight_base;
 
   // step registers
   logic signed [MbW:0] remaining_q;
@@ -141,9 +142,11 @@ module akb_rc_ctx_plan
   qp_t qp_hi_q;
   qcalc_t change_lo_q;
   qcalc_t change_hi_q;
-  wide_t in_flight_q;
   wide_t cpb_arrivals_q;
   wide_t debt_rate_q;
+  wide_t cpb_less_q;
+  wide_t debt_more_q;
+  logic [BitsW-1:0] proj_share_q;
   wide_t rate_less_size_q;
   wide_t side_bits_q;
   wide_t tmin_q;
@@ -233,6 +236,18 @@ module akb_rc_ctx_plan
   assign slot = model_i.slots[0];
   assign slot_model = model_i.types[type_index(slot.pic_type)];
   assign remaining = $signed({1'b0, model_i.newest_pic_mbs}) - $signed({1'b0, snap_i.mbs});
+
+  // A lost picture will be charged its target. Otherwise the share of the
+  // macroblocks still out is added a step later, after EXP2.
+  always_comb begin
+    if (model_i.slot_count == '0) begin
+      in_flight_base = '0;
+    end else if (proj_lost_q) begin
+      in_flight_base = wide_t'(slot.target);
+    end else begin
+      in_flight_base = proj_base_q;
+    end
+  end
 
   // shared unit operands
   always_comb begin
@@ -379,19 +394,19 @@ module akb_rc_ctx_plan
         PlanProjLog: begin
           proj_exp_q <= log_t'(model_i.newest_log_target_mb) + log_t'(log_remaining_q) -
               log_t'(log_slot_mbs_q);
+          cpb_less_q <= cpb_arrivals_q - in_flight_base;
+          debt_more_q <= debt_rate_q + in_flight_base;
         end
         PlanProjShare: begin
-          if (model_i.slot_count == '0) begin
-            in_flight_q <= '0;
-          end else if (proj_lost_q) begin
-            in_flight_q <= wide_t'(slot.target);
+          if (model_i.slot_count != '0 && !proj_lost_q && remaining_q > 0) begin
+            proj_share_q <= exp_i;
           end else begin
-            in_flight_q <= proj_base_q + ((remaining_q > 0) ? wide_t'(exp_i) : '0);
+            proj_share_q <= '0;
           end
         end
         PlanFill: begin
-          fill_q <= cpb_arrivals_q - in_flight_q;
-          vbr_dev_q <= debt_rate_q + in_flight_q;
+          fill_q <= cpb_less_q - wide_t'(proj_share_q);
+          vbr_dev_q <= debt_more_q + wide_t'(proj_share_q);
           above_q <= (wide_t'(cfg_i.cpb_size) >>> 3) + side_bits_q;
           below_q <= rate_less_size_q - side_bits_q;
           log_size_q <= log_i;
