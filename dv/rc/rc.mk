@@ -51,6 +51,7 @@ $(call rc_add,bit_depth_10,rc_10bit,mix,+GAP_PCT=20 +BP_PCT=20)
 # errors, lost slices and commands
 $(call rc_add,errors,rc_errors,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,lost_slices,rc_lost,mix,+GAP_PCT=20 +BP_PCT=20)
+$(call rc_add,lost_run,rc_cover_lost_run,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,rejected,rc_rejected,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,abandon_flush,rc_abandon,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,init_busy,rc_init_busy,mix,+GAP_PCT=20 +BP_PCT=20)
