@@ -151,7 +151,7 @@ Slice request (``req_axis``)
        (parameter sets, SEI, access unit delimiter)
 
 Only the first slice's ``pic_type``, ``idr``, ``pic_act_valid``, ``pic_act``,
-``pic_mbs`` and ``extra_bits`` are used. Later slices of the picture must
+``pic_mbs``, ``width_mbs`` and ``extra_bits`` are used. Later slices of the picture must
 repeat them, but the block does not check the repeat.
 
 Slice QP response (``sqp_axis``)
