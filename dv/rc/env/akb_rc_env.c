@@ -206,7 +206,6 @@ typedef struct {
     int gop_pos;
     double cplx[3];       /* bits per macroblock at QP 4 by type */
     double scene;
-    double seen_scene;    /* the level the pre-analysis last saw */
     double drift;         /* log2 of the slow change of the content */
 
     /* the open picture */
@@ -506,12 +505,6 @@ static void start_picture(rc_stream *st)
     st->pic_act_valid = rng_pct(case_int("pic_act_pct", 50));
     st->pic_act = (int)(act_sum / n);
 
-    /* The pre-analysis misses a cut: its mean is taken at the level it saw
-       on the picture before. */
-    if (follows) {
-        st->pic_act = clampi(st->pic_act - (int)lround(256.0 * log2(st->scene / st->seen_scene)), 0, 8191);
-        st->seen_scene = st->scene;
-    }
     st->extra_bits = st->idr ? rng_range(200, 800) : rng_range(0, 64);
     if (rng_pct(case_int("extra_pct", 0)))
         st->extra_bits = (int)fmin((double)case_draw("extra_pct_of_rate", 20, 80) * st->cfg.rate_bits / 100.0, 0xFFFFFFF);
@@ -821,7 +814,6 @@ static void setup_streams(void)
         st->cplx[PIC_I] = st->cplx[PIC_P] * case_draw("i_tenths", 25, 60) / 10.0;
         st->cplx[PIC_B] = st->cplx[PIC_P] * case_draw("b_tenths", 4, 8) / 10.0;
         st->scene = 1.0;
-        st->seen_scene = 1.0;
         st->lossy = rng_pct(lossy_pct);
         any_lossy |= st->lossy;
         st->dirty = st->lossy;
