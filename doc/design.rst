@@ -120,8 +120,8 @@ The ingress sends two ordered token streams through FIFOs:
 Each record ends with exactly one terminal token on each stream it uses (the
 residual stream carries slices only). The terminal token has the abort flag
 set when the ingress found an error. A slice start token is sent only after
-both fixed descriptor beats have passed their checks, so a descriptor error
-leaves no trace downstream.
+both fixed descriptor beats have passed their checks. A descriptor that fails
+them sends a reject token in its place (see below).
 
 Header writer commands
 ----------------------
@@ -200,6 +200,28 @@ two streams up to that slice's terminal token, whichever kind it is. A second
 error in an aborted slice therefore finds the assembler already discarding and
 still ends at the terminal tokens, so the next slice is untouched. A
 parameter set has no residual stream, so its abort discards only commands.
+
+Rejected descriptors
+--------------------
+
+A descriptor that fails a check in one of its two fixed beats opens no slice,
+but it still owes the rate controller a slice record. Stage 2 of the ingress
+therefore sends a reject token (``HTOK_REJECT``) with the descriptor's stream
+tag on the header stream, where the slice start token would have gone. The
+residual path never sees it. The header writer passes it on as a macroblock
+mark with the reject bit set and the tag in ``data[15:8]``. The token streams
+and the command queue keep their order, so the mark reaches the assembler
+after the terminal command of every earlier record and before any command of
+a later one.
+
+The assembler takes the mark between packets like a macroblock mark. With
+statistics on, it waits until the sideband is empty and every packet end has
+left, then writes the slice record with ``rejected`` set and zero bytes and
+macroblocks. The records of the slices before it have left by then, and the
+marks and packet ends of later slices queue behind it, so the record leaves
+in output order. The discard after an abort stops at the aborted slice's own
+terminal command, so it never drops a reject mark. With statistics off the
+mark is dropped.
 
 Neighbor store
 --------------

@@ -60,6 +60,9 @@ Units
    * - ``akb_rc_log2``, ``akb_rc_exp2``
      - The fixed-point LOG2 and EXP2 of the specification, combinational,
        registered by their users
+   * - ``akb_rc_div``
+     - The radix-4 sequential divider behind DIVR and DIVC, one in the
+       engine's shared arithmetic and one in the basic-unit guard
 
 ``akb_rc`` holds the units, the queues between them and the reset
 synchronizer.
@@ -194,6 +197,26 @@ flops, and the feedback unit registers the match of a record against all
 entries before it acts on it. The register block registers counter writes,
 and a two-entry queue keeps ``mbqp_axis_tready_i`` out of the AQ unit's
 stall.
+
+The CPB guard runs beside the tolerance projection in ``akb_rc_bu`` and adds
+no cycle to a decision. A cycle after the snapshot is caught, we register the
+room under ``Umb`` and the logs of the snapshot's bits and macroblock count.
+The step that takes the log of the remaining count also picks the guard's
+rate: the model's rate per macroblock, or the rate of the returned records
+once a row of them is back. In the next step the DIVC numerator goes into the
+guard's own divider, whose quotient is ready six cycles later, in the
+decision's last step. The guard's projection uses a second EXP2 and a 40-bit
+sum in the same steps as the tolerance projection, and the last step picks
+the guard QP, raises it to at least ``qc + 1`` and clips it in one cycle.
+Guard starts are counted down like ``bu_size`` boundaries, by a second
+counter in the progress word. Decisions can run ahead of the QP beats only
+as far as the basic-unit queue (four entries) and the AQ unit's stages
+allow, so a guard decision works from a snapshot at most a few guard
+intervals older than its first macroblock.
+
+Only the valid bits of the AQ pipeline's four stages are reset. Every use of
+a stage's fields is qualified by its valid bit, so the stage registers can
+start from any value and need no reset.
 
 Budgets (measured figures are in the README):
 
