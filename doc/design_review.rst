@@ -354,9 +354,120 @@ were worked through in the same way before the change went in.
        the lost slice takes them, and the next picture is retired as lost in
        its place.
      - low
-     - None. The encoder's records carry no slice identity, so the matching
-       cannot tell the two slices apart. Every other stream stays exact, and
-       the case is described in the specification (section Use with
-       Akebia-EC).
-     - ``sys/errors`` places rejected descriptors where they do not meet
-       this case
+     - Fixed at the source. Akebia-EC sends a slice record flagged
+       ``rejected`` for every descriptor it rejects, in output order, and the
+       engine retires that slice as an aborted one, so the next picture
+       keeps its records.
+     - ``sys/errors`` (the case itself), ``rc/rejected``, the encoder's
+       rejection tests
+
+CPB protection
+~~~~~~~~~~~~~~
+
+Two parts of the rate algorithm were redesigned together: a plan counts its
+stream's picture still in flight at a projection from its returned records
+instead of its target, and a CPB guard inside the picture solves for the QP
+that keeps the projection under the upper bound, at every basic unit and at
+guard starts when basic units are off. One reviewer who had no part in the
+change read the specification and the change and worked cases through the
+fixed-point formulas. The rows below are the faults shown, with the fix now
+in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 7 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC1
+     - An I picture of 8,160 macroblocks, three times the expected content,
+       records 600 macroblocks behind, ``Umb`` 900,000: the guard projected
+       the remaining macroblocks at the target's share, first fired at row
+       48, stepped about one QP a row and ended at 946,759 bits, over the
+       bound. The solution also rounded to nearest.
+     - high
+     - The guard projects at the larger of the model's predicted rate and,
+       once a row of records is back, the returned records' rate, and
+       rounds up (DIVC). The same picture is caught at row 6 with QP 33.
+     - ``rc/guard_cut``, the model's self-test (the specification's
+       example)
+   * - RC2
+     - ``Tmb`` 400,000 and ``Umb`` 300,000, base QP set by the upper bound:
+       the projection at the target's share fired the guard at row 1 and
+       ended the picture 29% under a bound it met exactly; with basic units
+       the QP went up by the guard and down by the tolerance in turn.
+     - high
+     - The plan hands the issue side ``LP``, the model's prediction at the
+       QP it gave, for the guard, and ``Tbu = min(Tmb, Umb)`` for the
+       tolerance steps and for the projection of a picture in flight.
+     - ``rc/cpb_empty``, ``rc/plan_overshoot``
+   * - RC3
+     - The worked example in the specification was off by up to two rows
+       and gave QP 32 where its own rule gave 33.
+     - medium
+     - Redone in fixed point with the final rule.
+     - the model's self-test
+   * - RC4
+     - A picture in flight with a lost slice: the projection dropped the
+       lost slice's bits while its completion charges the target.
+     - medium
+     - A picture in flight with a slice retired as lost counts at its
+       target. An aborted slice's bits still leave the projection although
+       its bytes are charged; no fix, because an aborted slice is an
+       encoder error and the completion puts the CPB right one picture
+       later.
+     - ``rc/lost_slices``, ``rc/errors``
+   * - RC5
+     - ABANDON of a picture in flight: abandoned entries retire without a
+       record, so two plans at the same position could see different
+       partial retirements and the model could not replay them.
+     - medium
+     - A plan starts only when no abandoned entry waits at the head of the
+       in-flight queue, and an abandoned picture counts at its target once
+       a slice of it is retired.
+     - ``rc/abandon_flush``, ``rc/cmd_early``
+   * - RC6
+     - A basic unit of 4,080 macroblocks in a 120-wide picture: the guard
+       ran only at the basic-unit start and the picture ended 300,000 bits
+       over the bound.
+     - medium
+     - Guard starts every ``max(width_mbs, 32)`` macroblocks whatever the
+       basic-unit size.
+     - ``rc/guard_cut``
+   * - RC7
+     - A picture one macroblock wide: a guard start at every macroblock
+       would give one QP every 16 cycles.
+     - medium
+     - Guard starts are at least 32 macroblocks apart.
+     - ``rc/width_1``, ``rc/target_flow``
+   * - RC8
+     - A CQP picture in flight when its stream changes to CBR counts at
+       about its extra bits, because its slot's share is ``EXP2(0)``.
+     - low
+     - None. A mode change takes effect at a picture boundary and the CQP
+       picture's completion corrects the CPB one picture later.
+     - none
+   * - RC9
+     - The LOG2 and EXP2 round trip puts a picture in flight with no record
+       back up to 2.4% under its share.
+     - low
+     - None. The error is of the size of the model's other roundings and
+       shrinks as records come back.
+     - none
+   * - RC10
+     - BOUND_UNMET described only a plan's miss, and a guard's miss at a
+       later slice's start showed only on the QP beats.
+     - low
+     - The error table names the guard. The slice response is unchanged,
+       since every QP beat of the basic unit carries ``guard_unmet``.
+     - ``rc/cpb_empty``
+
+The review also found readings that a model writer and a designer could take
+two ways, now settled in the specification: a decision uses its plan's mode,
+a rejected record is taken exactly as if ``aborted`` were set, ``q`` is formed
+without wrapping before the clip, the beats of error slices and CQP pictures
+carry the guard flags clear, and a picture's width comes from its first
+slice.
