@@ -652,8 +652,8 @@ module akb_rc_fb
       c_snap_stored_live,
       (snap_read_q && snap_stored_hit && snap_live_hit) || (plan_read_q && plan_stored_hit && plan_live_hit_q),
       clk_i, rst_ni)
-  `AKB_COVER(c_retire_lost_head, retire && retire_lost && !head.synthetic, clk_i, rst_ni)
-  `AKB_COVER(c_retire_skipped, retire && retire_skip, clk_i, rst_ni)
+  `AKB_COVER(c_retire_lost_head, retire && retire_skip && !d_partial_q, clk_i, rst_ni)
+  `AKB_COVER(c_retire_skipped, retire && retire_skip && d_partial_q, clk_i, rst_ni)
   `AKB_COVER(c_retire_abandoned, retire && head.abandoned && !head.synthetic, clk_i, rst_ni)
   `AKB_COVER(c_retire_synthetic, retire && head.synthetic, clk_i, rst_ni)
   `AKB_COVER(c_record_stray, d_stray, clk_i, rst_ni)
