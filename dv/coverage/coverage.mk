@@ -86,4 +86,4 @@ $(RESULTS)/coverage/rc: FORCE
 	    else echo "failed run without coverage: $$run"; fi; \
 	  done; \
 	  $(PYTHON) dv/coverage/coverage.py --root . --rtl $(RC_F) --under rtl/rc --exclusions $(COV_RC_EXCLUSIONS) \
-	    --require-covers $(COV_RC_COVERS) --report $(COV_RC_BUILD)/report.txt $$data)
+	    --merge-parameter-sets --require-covers $(COV_RC_COVERS) --report $(COV_RC_BUILD)/report.txt $$data)

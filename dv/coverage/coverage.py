@@ -169,6 +169,9 @@ def main():
     parser.add_argument('--report', required=True)
     parser.add_argument('--points-only', action='append', default=[],
                         help='coverage file of a failed run: its points count, its hits do not')
+    parser.add_argument('--merge-parameter-sets', action='store_true',
+                        help='count a cover property once for its source file, over every parameter set '
+                             'that the runs built its module with')
     parser.add_argument('--require-covers',
                         help='file of the cover properties and cover groups that must be in the data; '
                              'the figures then fail without any cover point')
@@ -210,9 +213,12 @@ def main():
             if kind == 'user' and args.under and source not in rtl:
                 continue
             name = '%s:%s' % (key[2], key[3])
+            # Verilator names a module built with other parameters module__SUFFIX
+            if kind == 'user' and args.merge_parameter_sets:
+                name = '%s:%s' % (os.path.splitext(os.path.basename(source))[0], key[3])
             if name in excluded_covers or key[3] in excluded_covers:
                 continue
-            covers[name] = count > 0
+            covers[name] = covers.get(name, False) or count > 0
             present.add(key[3] if kind == 'user' else re.sub(r'^__vlAnonCG_', '', key[2]))
     if not line_state or not branches:
         fail('no line or branch points of the RTL in the coverage data')
