@@ -85,6 +85,9 @@ TB_ERROR_CASES := error_coder_then_ingress error_kind error_framing error_framin
   error_level_prefix error_ps_header error_all
 $(foreach c,$(TB_ERROR_CASES),$(call tb_add,$c,$c,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20))
 
+# every error with statistics off, where a rejected descriptor sends no record
+$(call tb_add,error_all_no_stat,error_all,stream,+STAT=0 +GAP_PCT=20 +BP_PCT=20)
+
 # Coder errors under heavy output backpressure, so the coder's queue is full
 # when its error word reaches the assembler
 $(call tb_add,error_level_prefix_backpressure,error_level_prefix,stream,+STAT=1 +GAP_PCT=0 +BP_PCT=90)
