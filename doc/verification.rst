@@ -59,7 +59,17 @@ abort found by the coder, a skip run), so a finished packet waits until the
 model has one, and a packet still waiting at the end of the test is a
 failure. The statistics sink does the same for ``stat_axis`` when the test
 sets ``CTRL.STAT_EN`` (``+STAT=1``), and otherwise checks that no record
-appears. Packets that were not aborted are appended per stream tag to
+appears.
+
+Every descriptor that the block rejects in its fixed beats (UNSUPPORTED,
+DESC_FIELD, FRAMING) must still send a slice record, flagged rejected, with
+zero bytes and macroblocks and the descriptor's stream tag. The model makes
+this record where the descriptor stood, and the statistics sink checks it in
+order, so a record that is missing, extra or out of order fails the test by
+name. Rejected records have no packet, so they are left out when slice byte
+counts are paired with packets, and the run summary counts them.
+
+Packets that were not aborted are appended per stream tag to
 ``OUT_DIR/stream_TAG.264`` as the block sent them, whatever the model says,
 so the ffmpeg check is a second opinion that does not depend on the model. At
 the end of the test the generator writes its reference pictures to the same
@@ -290,7 +300,9 @@ case sees a different traffic pattern.
    * - ``error_*``
      - ``stream``
      - One illegal record of each error code between legal slices, and all of
-       them in one case
+       them in one case; ``error_framing_descriptor`` ends every FRAMING
+       error on a fixed descriptor beat, so each one rejects a descriptor,
+       and ``error_all_no_stat`` runs ``error_all`` with statistics off
    * - ``cabac_mix``
      - ``stream``
      - CABAC and CAVLC streams in one run
