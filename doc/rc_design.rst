@@ -158,8 +158,13 @@ engine's acknowledge and leaves a toggle alone while it is still waiting for
 it, because a second toggle (a first COMMIT and then INIT before any plan)
 would cancel the request. The model word holds the state of the three
 picture types, the offsets of I and B to P, the CPB and VBR state and the
-two in-flight slots in exactly 512 bits, two 256-bit macros; the engine
-refuses to elaborate if it grows past that.
+two in-flight slots in exactly 512 bits, two 256-bit macros, and the engine
+refuses to elaborate if that part grows past it. A plan sees at most one
+slot, and that slot is then the newest one, so only the newest picture keeps
+the ``LOG2(Tbu)`` (14 bits) and ``pic_mbs`` (18 bits) that its projection
+needs. They sit in a 32-bit table of their own (``u_newest_table``, one
+256x32 macro of about 344 um2, against 2,752 um2 for a third 256-bit
+column).
 
 Ordering rules and how they hold
 --------------------------------
@@ -172,10 +177,19 @@ picture's ``pic_seq``, and leave in its completion job. The engine never reads
 either from a table.
 
 The engine takes completion jobs before plans, and a plan starts only in a
-cycle where the completion queue is empty and the feedback unit is settled
-(no record half processed). The position it samples then counts exactly the
-records whose completion jobs are in the model. The plan also reports the
-stream's completion count, which a reference model uses to find the state.
+cycle where the completion queue is empty, the feedback unit is settled (no
+record half processed), no abandoned entry waits at the head of the in-flight
+queue, and the feedback unit can read its picture-sum table in that same
+cycle. In that cycle the feedback unit reads the sums word of the stream's
+previous picture and catches the head slice's live sums, the position and
+the stream's valid bit, and adds the two parts two cycles later, so the
+snapshot of the picture in flight is ready at the plan's first step. The
+position is sampled in the same cycle, so the snapshot, the position and the
+model state describe the same record count by construction, and a plan is
+never taken again. The plan has the lowest priority on the table port, after
+retirements, head loads and basic-unit snapshots, so it never stalls
+``stat_axis`` or a decision. The plan also reports the stream's completion
+count, which a reference model uses to find the state.
 
 The two-picture wait sits in the request unit, ahead of the engine, so it
 can never hold a completion job. ABANDON and FLUSH_ALL are served even while
@@ -226,10 +240,10 @@ Budgets (measured figures are in the README):
    * - Path
      - Budget
    * - plan, from job to answer, engine idle
-     - 40 cycles (32 by the engine's schedule)
+     - 40 cycles (40 by the engine's schedule, 36 steps)
    * - completion job
      - 40 cycles (28)
    * - basic-unit decision, snapshot included
      - 16 cycles (14 at most at the port in ``rc/target_latency``)
    * - slice QP after its request beat
-     - 128 cycles (41 in ``rc/target_latency``)
+     - 128 cycles (49 in ``rc/target_latency``)
