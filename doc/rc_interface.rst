@@ -809,7 +809,8 @@ Registers
 ---------
 
 Addresses are byte addresses of 32-bit registers. Ordinary registers complete
-in the access phase with no wait states. An access to an address not in the
+in the access phase with no wait states. Bits that the table gives no field
+read as zero and ignore writes. An access to an address not in the
 table or not a multiple of four completes with ``pslverr_o`` and has no
 effect; a write updates only the bytes whose ``pstrb_i`` bit is set;
 ``pprot_i`` is ignored; a write to a read-only register is ignored.
