@@ -27,42 +27,60 @@ enum { GOP_IPPP, GOP_IBBP, GOP_INTRA };
 /* ---------------------------------------------------------------------- */
 /* random numbers */
 
-static uint64_t rng_state;
+/* Every stream of the scenario draws from its own generator, seeded by the
+   case seed and the stream number, and the record delays draw from another.
+   The order of the timing draws follows the traffic, so they must never
+   share a generator with anything that shapes the pictures. */
+typedef struct {
+    uint64_t state;
+} rc_random;
 
-static uint64_t rng_next(void)
+static rc_random schedule_random;   /* stream order, injected errors and commands */
+static rc_random timing_random;     /* record delays */
+
+static uint64_t mix64(uint64_t z)
 {
-    uint64_t z = (rng_state += 0x9E3779B97F4A7C15ull);
     z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
     z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
     return z ^ (z >> 31);
 }
 
-static double rng_unit(void)
+static void rng_seed(rc_random *r, uint64_t base, uint64_t tag)
 {
-    return (double)(rng_next() >> 11) / 9007199254740992.0;
+    r->state = mix64(base ^ mix64(tag + 0x632BE59BD9B4E019ull));
 }
 
-static int rng_range(int lo, int hi)
+static uint64_t rng_next(rc_random *r)
+{
+    return mix64(r->state += 0x9E3779B97F4A7C15ull);
+}
+
+static double rng_unit(rc_random *r)
+{
+    return (double)(rng_next(r) >> 11) / 9007199254740992.0;
+}
+
+static int rng_range(rc_random *r, int lo, int hi)
 {
     if (hi <= lo) return lo;
-    return lo + (int)(rng_next() % (uint64_t)(hi - lo + 1));
+    return lo + (int)(rng_next(r) % (uint64_t)(hi - lo + 1));
 }
 
-static int rng_pct(int pct)
+static int rng_pct(rc_random *r, int pct)
 {
-    return pct > 0 && (int)(rng_next() % 100) < pct;
+    return pct > 0 && (int)(rng_next(r) % 100) < pct;
 }
 
 /* rate in events per thousand */
-static int rng_permille(int rate)
+static int rng_permille(rc_random *r, int rate)
 {
-    return rate > 0 && (int)(rng_next() % 1000) < rate;
+    return rate > 0 && (int)(rng_next(r) % 1000) < rate;
 }
 
-static double rng_gauss(void)
+static double rng_gauss(rc_random *r)
 {
-    double u = rng_unit() + 1e-12;
-    double v = rng_unit();
+    double u = rng_unit(r) + 1e-12;
+    double v = rng_unit(r);
     return sqrt(-2.0 * log(u)) * cos(2.0 * M_PI * v);
 }
 
@@ -104,15 +122,15 @@ static void case_range(const char *key, int dlo, int dhi, int *lo, int *hi)
     if (*hi < *lo) *hi = *lo;
 }
 
-static int case_draw(const char *key, int dlo, int dhi)
+static int case_draw(rc_random *r, const char *key, int dlo, int dhi)
 {
     int lo, hi;
     case_range(key, dlo, dhi, &lo, &hi);
-    return rng_range(lo, hi);
+    return rng_range(r, lo, hi);
 }
 
 /* one word of a space-separated list, drawn at random */
-static int case_pick(const char *key, const char *dflt, char *out, int size)
+static int case_pick(rc_random *r, const char *key, const char *dflt, char *out, int size)
 {
     const char *v = case_value(key);
     char words[16][32];
@@ -128,7 +146,7 @@ static int case_pick(const char *key, const char *dflt, char *out, int size)
         if (len) n++;
     }
     if (n == 0) return 0;
-    snprintf(out, size, "%s", words[rng_next() % n]);
+    snprintf(out, size, "%s", words[rng_next(r) % n]);
     return 1;
 }
 
@@ -193,6 +211,7 @@ typedef struct {
 
 typedef struct {
     int id;
+    rc_random random;     /* everything that shapes the stream's pictures */
     int in_use;           /* a stream of the scenario */
     int lossy;            /* may lose records, so it is never waited for */
     int committed;        /* since the last reset */
@@ -254,6 +273,8 @@ typedef struct {
     int act_beats;
     uint32_t *act;
     float *cplx;
+    float *noise;            /* the encoder's spread around the content model */
+    uint8_t *skipped;
     int8_t *qp;
     int act_sent, qp_seen, qp_done;
     int loss, dropped;
@@ -264,10 +285,40 @@ typedef struct {
     /* record emission */
     int strays;
     uint64_t stray[3];
+    int header_bytes, mbcount_error;
     int rec_index;
     uint32_t bit_sum;
     int mb_sent;
 } rc_slice;
+
+/* AKB_RC_SCENARIO=FILE lists every request taken, with a hash of its
+   activity and content, and every macroblock record with its QP and bits.
+   Two runs of one case and seed must list the same requests in the same
+   order, and the same bits wherever a macroblock got the same QP. */
+static FILE *scenario_file;
+
+static uint64_t hash_bytes(uint64_t h, const void *data, size_t size)
+{
+    const unsigned char *p = data;
+    for (size_t i = 0; i < size; i++) h = (h ^ p[i]) * 0x100000001B3ull;
+    return h;
+}
+
+static void scenario_slice(const rc_slice *s)
+{
+    uint64_t act = 0xCBF29CE484222325ull, content = act;
+    int mbs = s->slice_mbs > 0 ? s->slice_mbs : 1;
+    if (!scenario_file) return;
+    act = hash_bytes(act, s->act, sizeof *s->act * s->act_beats);
+    content = hash_bytes(content, s->cplx, sizeof *s->cplx * mbs);
+    content = hash_bytes(content, s->noise, sizeof *s->noise * mbs);
+    content = hash_bytes(content, s->skipped, mbs);
+    content = hash_bytes(content, &s->header_bytes, sizeof s->header_bytes);
+    content = hash_bytes(content, &s->loss, sizeof s->loss);
+    fprintf(scenario_file, "slice %d %d req %08x %08x %08x %08x act %016llx content %016llx\n", s->stream,
+            s->picture_serial, s->req[0], s->req[1], s->req[2], s->req[3], (unsigned long long)act,
+            (unsigned long long)content);
+}
 
 static rc_slice **ring;
 static long ring_base, ring_count, ring_size;
@@ -294,6 +345,8 @@ static void slice_free(rc_slice *s)
 {
     free(s->act);
     free(s->cplx);
+    free(s->noise);
+    free(s->skipped);
     free(s->qp);
     free(s);
 }
@@ -349,21 +402,22 @@ static rc_action *action_push(int kind, int arg0, int arg1)
 
 static void draw_cfg(rc_stream *st, rc_cfg *c)
 {
+    rc_random *r = &st->random;
     char word[32];
     int qd, qp_low, target_qp;
     double w[3], n[3], bpm;
     memset(c, 0, sizeof *c);
     c->enable = 1;
     c->mode = MODE_CBR;
-    if (case_pick("modes", "cqp cbr vbr", word, sizeof word))
+    if (case_pick(r, "modes", "cqp cbr vbr", word, sizeof word))
         c->mode = strcmp(word, "cqp") == 0 ? MODE_CQP : strcmp(word, "vbr") == 0 ? MODE_VBR : MODE_CBR;
-    c->bit_depth = case_draw("bit_depth", 0, 0);
+    c->bit_depth = case_draw(r, "bit_depth", 0, 0);
     qd = rc_qp_offset(c->bit_depth);
     c->bu_size = 0;
-    if (case_pick("bu_size", "0 row", word, sizeof word))
+    if (case_pick(r, "bu_size", "0 row", word, sizeof word))
         c->bu_size = strcmp(word, "row") == 0 ? st->width : atoi(word);
-    c->bu_step = case_draw("bu_step", 1, 2);
-    c->bu_tol = case_draw("bu_tol", 16, 64);
+    c->bu_step = case_draw(r, "bu_step", 1, 2);
+    c->bu_tol = case_draw(r, "bu_tol", 16, 64);
 
     /* rate near a QP the content model reaches */
     n[PIC_I] = 1;
@@ -376,7 +430,7 @@ static void draw_cfg(rc_stream *st, rc_cfg *c)
     /* Picture sizes at the target QP include the bits outside the
        macroblocks (slice headers, padding, extra bits), which no QP can
        reduce, so the ratios and the rate are taken from whole pictures. */
-    target_qp = case_draw("target_qp", 24, 36);
+    target_qp = case_draw(r, "target_qp", 24, 36);
     {
         int slices_lo, slices_hi;
         double overhead;
@@ -388,32 +442,32 @@ static void draw_cfg(rc_stream *st, rc_cfg *c)
     bpm = (n[0] * w[0] + n[1] * w[1] + n[2] * w[2]) / (n[0] + n[1] + n[2]);
     for (int t = 0; t < 3; t++) c->ratio[t] = clampi((int)lround(256.0 * log2(w[t] / bpm)), -2048, 2047);
     c->rate_bits = (uint32_t)fmax(16.0, bpm);
-    c->peak_bits = c->mode == MODE_VBR ? (uint32_t)((uint64_t)c->rate_bits * case_draw("peak_pct", 150, 200) / 100)
+    c->peak_bits = c->mode == MODE_VBR ? (uint32_t)((uint64_t)c->rate_bits * case_draw(r, "peak_pct", 150, 200) / 100)
                                        : c->rate_bits;
     {
         uint64_t size = (uint64_t)(c->mode == MODE_VBR ? c->peak_bits : c->rate_bits) * fps *
-                        case_draw("cpb_tenths", 5, 15) / 10;
+                        case_draw(r, "cpb_tenths", 5, 15) / 10;
         uint64_t floor_size = (uint64_t)(c->mode == MODE_VBR ? c->peak_bits : c->rate_bits) * 2;
         if (size < floor_size) size = floor_size;
         if (size > 0xFFFFFFFFull) size = 0xFFFFFFFFull;
         c->cpb_size = (uint32_t)size;
-        c->cpb_init = (uint32_t)(size * case_draw("cpb_init_pct", 40, 90) / 100);
+        c->cpb_init = (uint32_t)(size * case_draw(r, "cpb_init_pct", 40, 90) / 100);
     }
-    c->tmin = clampi(st->pic_mbs * case_draw("tmin_per_mb", 1, 4), 0, 0xFFFFFF);
-    c->max_dqp = case_draw("max_dqp", 3, 10);
-    c->alpha = case_draw("alpha", 240, 272);
-    c->smooth = case_draw("smooth", 64, 160);
-    c->act_weight = case_draw("act_weight", 0, 256);
-    c->gain = case_draw("gain", 128, 256);
-    c->aq_strength = case_draw("aq_strength", 0, 24);
-    c->aq_limit = case_draw("aq_limit", 2, 8);
-    c->vbr_decay = case_draw("vbr_decay", 3, 6);
-    qp_low = case_draw("qp_low", -qd, -qd);
+    c->tmin = clampi(st->pic_mbs * case_draw(r, "tmin_per_mb", 1, 4), 0, 0xFFFFFF);
+    c->max_dqp = case_draw(r, "max_dqp", 3, 10);
+    c->alpha = case_draw(r, "alpha", 240, 272);
+    c->smooth = case_draw(r, "smooth", 64, 160);
+    c->act_weight = case_draw(r, "act_weight", 0, 256);
+    c->gain = case_draw(r, "gain", 128, 256);
+    c->aq_strength = case_draw(r, "aq_strength", 0, 24);
+    c->aq_limit = case_draw(r, "aq_limit", 2, 8);
+    c->vbr_decay = case_draw(r, "vbr_decay", 3, 6);
+    qp_low = case_draw(r, "qp_low", -qd, -qd);
     for (int t = 0; t < 3; t++) {
         c->qp_min[t] = clampi(qp_low, -64, 51);
-        c->qp_max[t] = case_draw("qp_high", 51, 51);
-        c->qp_const[t] = clampi(case_draw("qp_const", 22, 36) + (t == PIC_B ? 2 : t == PIC_I ? -2 : 0), -qd, 51);
-        c->qp_init[t] = clampi(case_draw("qp_init", 26, 34), -qd, 51);
+        c->qp_max[t] = case_draw(r, "qp_high", 51, 51);
+        c->qp_const[t] = clampi(case_draw(r, "qp_const", 22, 36) + (t == PIC_B ? 2 : t == PIC_I ? -2 : 0), -qd, 51);
+        c->qp_init[t] = clampi(case_draw(r, "qp_init", 26, 34), -qd, 51);
     }
 }
 
@@ -431,20 +485,21 @@ static void pack_req(uint32_t *w, int stream, int type, int idr, int first, int 
     w[3] = (uint32_t)((slice_mbs >> 14) & 15) | (uint32_t)(extra_bits & 0xFFFFFFF) << 4;
 }
 
-static uint32_t make_act(double level, int roi_rate, int bit_depth)
+static uint32_t make_act(rc_random *r, double level, int roi_rate, int bit_depth)
 {
     int activity = clampi((int)lround(256.0 * pow(2.0, level)), 0, 65535);
     int mode = 0, roi = 0;
-    if (rng_pct(roi_rate)) {
-        mode = rng_range(1, 3);
-        roi = mode == 2 ? rng_range(-rc_qp_offset(bit_depth) - 2, 53) : rng_range(-8, 8);
+    if (rng_pct(r, roi_rate)) {
+        mode = rng_range(r, 1, 3);
+        roi = mode == 2 ? rng_range(r, -rc_qp_offset(bit_depth) - 2, 53) : rng_range(r, -8, 8);
     }
-    if (rng_pct(2)) activity = rng_pct(50) ? 0 : 65535;
+    if (rng_pct(r, 2)) activity = rng_pct(r, 50) ? 0 : 65535;
     return (uint32_t)activity | (uint32_t)mode << 16 | (uint32_t)(roi & 127) << 18;
 }
 
 static void start_picture(rc_stream *st)
 {
+    rc_random *r = &st->random;
     int n = st->pic_mbs;
     int slices, roi_rate = case_int("roi_pct", 5);
     int follows = case_int("act_follows_content", 0);
@@ -466,14 +521,14 @@ static void start_picture(rc_stream *st)
 
     /* Scene cuts switch between two content levels; the drift around the
        level pulls back toward it, so that a long stream stays codable. */
-    if (rng_pct(case_int("scene_cut_pct", 3)) || st->pic_index == case_int("cut_at", -1)) {
-        double factor = case_draw("scene_cut_tenths", 30, 60) / 10.0;
+    if (rng_pct(r, case_int("scene_cut_pct", 3)) || st->pic_index == case_int("cut_at", -1)) {
+        double factor = case_draw(r, "scene_cut_tenths", 30, 60) / 10.0;
         st->scene = st->scene > 1.5 ? 1.0 : factor;
     }
-    st->drift = 0.9 * st->drift + 0.1 * rng_gauss();
+    st->drift = 0.9 * st->drift + 0.1 * rng_gauss(r);
     if (follows) level = log2(st->scene) + st->drift;
     /* slices */
-    slices = clampi(case_draw("slices", 1, 2), 1, n);
+    slices = clampi(case_draw(r, "slices", 1, 2), 1, n);
     free(st->slice_first);
     free(st->slice_count);
     st->slice_first = malloc(sizeof(int) * slices);
@@ -481,8 +536,8 @@ static void start_picture(rc_stream *st)
     {
         int left = n;
         for (int i = 0; i < slices; i++) {
-            int share = i == slices - 1 ? left : rng_range(1, left - (slices - 1 - i));
-            if (i < slices - 1 && rng_pct(50)) share = clampi(left / (slices - i), 1, left - (slices - 1 - i));
+            int share = i == slices - 1 ? left : rng_range(r, 1, left - (slices - 1 - i));
+            if (i < slices - 1 && rng_pct(r, 50)) share = clampi(left / (slices - i), 1, left - (slices - 1 - i));
             st->slice_first[i] = n - left;
             st->slice_count[i] = share;
             left -= share;
@@ -497,17 +552,17 @@ static void start_picture(rc_stream *st)
     st->act = malloc(sizeof(uint32_t) * n);
     st->mb_cplx = malloc(sizeof(float) * n);
     for (int i = 0; i < n; i++) {
-        double g = spread * rng_gauss();
-        st->act[i] = make_act(level + g + 0.2 * rng_gauss(), roi_rate, st->cfg.bit_depth);
+        double g = spread * rng_gauss(r);
+        st->act[i] = make_act(r, level + g + 0.2 * rng_gauss(r), roi_rate, st->cfg.bit_depth);
         st->mb_cplx[i] = (float)(st->cplx[st->pic_type] * st->scene * pow(2.0, st->drift + 0.5 * g));
         act_sum += rc_log2(st->act[i] & 0xFFFF);
     }
-    st->pic_act_valid = rng_pct(case_int("pic_act_pct", 50));
+    st->pic_act_valid = rng_pct(r, case_int("pic_act_pct", 50));
     st->pic_act = (int)(act_sum / n);
 
-    st->extra_bits = st->idr ? rng_range(200, 800) : rng_range(0, 64);
-    if (rng_pct(case_int("extra_pct", 0)))
-        st->extra_bits = (int)fmin((double)case_draw("extra_pct_of_rate", 20, 80) * st->cfg.rate_bits / 100.0, 0xFFFFFFF);
+    st->extra_bits = st->idr ? rng_range(r, 200, 800) : rng_range(r, 0, 64);
+    if (rng_pct(r, case_int("extra_pct", 0)))
+        st->extra_bits = (int)fmin((double)case_draw(r, "extra_pct_of_rate", 20, 80) * st->cfg.rate_bits / 100.0, 0xFFFFFFF);
     st->open = 1;
     st->pic_index++;
     st->pictures_left--;
@@ -527,34 +582,66 @@ static rc_slice *new_slice(int stream, rc_stream *st, int first_mb, int slice_mb
     s->act = malloc(sizeof(uint32_t) * s->act_beats);
     s->qp = calloc(s->act_beats, 1);
     s->cplx = malloc(sizeof(float) * (slice_mbs > 0 ? slice_mbs : 1));
+    s->noise = malloc(sizeof(float) * (slice_mbs > 0 ? slice_mbs : 1));
+    s->skipped = calloc(slice_mbs > 0 ? slice_mbs : 1, 1);
     s->exact_qp = -999;
     s->big = pic_mbs >= 64;
     return s;
 }
 
-/* activity beats of a slice that end early or late */
-static int wrong_act_beats(int count)
+/* What the encoder will make of the slice is drawn with the slice, so that
+   its records come out the same whenever they leave. A macroblock's bits
+   then depend on its content and the QP it is given alone. */
+static void draw_encoder(rc_random *r, rc_slice *s)
 {
-    if (count > 1 && rng_pct(50)) return count - rng_range(1, count - 1 < 3 ? count - 1 : 3);
-    return count + rng_range(1, 3);
+    for (int k = 0; k < s->slice_mbs; k++) {
+        s->noise[k] = (float)(0.85 + 0.3 * rng_unit(r));
+        s->skipped[k] = (uint8_t)rng_pct(r, 10);
+    }
+    s->header_bytes = rng_range(r, 5, 30);
+    if (s->loss == LOSS_ABORT) s->mb_sent = rng_range(r, 0, s->slice_mbs > 0 ? s->slice_mbs - 1 : 0);
+    if (s->loss == LOSS_MBCOUNT) s->mbcount_error = rng_pct(r, 50) ? 1 : -1;
+
+    /* stray records ahead of the slice's own */
+    if (rng_permille(r, case_int("stray_rate", 0))) {
+        s->strays = rng_range(r, 1, 2);
+        for (int k = 0; k < s->strays; k++) {
+            uint64_t w = rng_next(r) & 0x03FFFFFFFFFFFFFFull;
+            switch (rng_range(r, 0, 3)) {
+            case 0: w = (w & ~3ull); break;
+            case 1: w = w | 3; break;
+            case 2: w = (w & ~0x3FFull) | 1 | (uint64_t)STRAY_STREAM << 2; w &= 0x1FFFFFFFFFFFFull; break;
+            default: w = (w & ~0x3FFull) | 2 | (uint64_t)STRAY_STREAM << 2; w &= 0x03FFFFFFFFFFFFFFull; break;
+            }
+            s->stray[k] = w;
+        }
+    }
+}
+
+/* activity beats of a slice that end early or late */
+static int wrong_act_beats(rc_random *r, int count)
+{
+    if (count > 1 && rng_pct(r, 50)) return count - rng_range(r, 1, count - 1 < 3 ? count - 1 : 3);
+    return count + rng_range(r, 1, 3);
 }
 
 /* the next slice of an open picture */
 static void push_slice_request(rc_stream *st)
 {
+    rc_random *r = &st->random;
     int i = st->slice_index;
     int first = st->slice_first[i], count = st->slice_count[i];
     int beats = count;
     rc_slice *s;
     rc_action *a;
 
-    if (rng_permille(case_int("act_count_rate", 0))) beats = clampi(count + (rng_pct(50) ? -rng_range(1, 3) : rng_range(1, 3)), 1, count + 3);
+    if (rng_permille(r, case_int("act_count_rate", 0))) beats = clampi(count + (rng_pct(r, 50) ? -rng_range(r, 1, 3) : rng_range(r, 1, 3)), 1, count + 3);
     s = new_slice(st->id, st, first, count, st->pic_mbs, beats);
     s->pic_type = st->pic_type;
     s->opens = i == 0;
     s->picture_serial = st->picture_serial;
     for (int k = 0; k < beats; k++)
-        s->act[k] = k < count ? st->act[first + k] : make_act(rng_gauss(), 0, 0);
+        s->act[k] = k < count ? st->act[first + k] : make_act(r, rng_gauss(r), 0, 0);
     for (int k = 0; k < count; k++) s->cplx[k] = st->mb_cplx[first + k];
     if (st->cfg.mode == MODE_CQP && st->cfg.aq_strength == 0)
         s->exact_qp = rc_cfg_clip(&st->cfg, st->pic_type, st->cfg.qp_const[st->pic_type]);
@@ -562,10 +649,11 @@ static void push_slice_request(rc_stream *st)
              st->pic_mbs, st->width, first, count, st->extra_bits);
 
     /* record faults */
-    if (st->lossy && rng_permille(case_int("lost_rate", 0))) s->loss = rng_pct(50) ? LOSS_RECORDS : LOSS_SLICE_RECORD;
-    else if (rng_permille(case_int("abort_rate", 0))) s->loss = LOSS_ABORT;
-    else if (rng_permille(case_int("mbcount_rate", 0))) s->loss = LOSS_MBCOUNT;
-    else if (rng_permille(case_int("rejected_rate", 0))) s->loss = LOSS_REJECTED;
+    if (st->lossy && rng_permille(r, case_int("lost_rate", 0))) s->loss = rng_pct(r, 50) ? LOSS_RECORDS : LOSS_SLICE_RECORD;
+    else if (rng_permille(r, case_int("abort_rate", 0))) s->loss = LOSS_ABORT;
+    else if (rng_permille(r, case_int("mbcount_rate", 0))) s->loss = LOSS_MBCOUNT;
+    else if (rng_permille(r, case_int("rejected_rate", 0))) s->loss = LOSS_REJECTED;
+    draw_encoder(r, s);
 
     st->slice_index++;
     if (st->slice_index == st->slices) st->open = 0;
@@ -576,49 +664,51 @@ static void push_slice_request(rc_stream *st)
 /* a request that the block must answer as an error slice */
 static void push_error_request(const char *name)
 {
-    rc_stream *st = &streams[rng_range(0, stream_count - 1)];
-    int stream = st->id, type = rng_range(0, 2), first = 1, last = 1;
-    int pic_mbs = st->pic_mbs, width = st->width, first_mb = 0, count = clampi(rng_range(1, 8), 1, st->pic_mbs);
+    rc_random *r = &schedule_random;
+    rc_stream *st = &streams[rng_range(r, 0, stream_count - 1)];
+    int stream = st->id, type = rng_range(r, 0, 2), first = 1, last = 1;
+    int pic_mbs = st->pic_mbs, width = st->width, first_mb = 0, count = clampi(rng_range(r, 1, 8), 1, st->pic_mbs);
     int beats;
     rc_slice *s;
     rc_action *a;
 
     if (strcmp(name, "REQ_STREAM") == 0) {
         if (num_streams >= STRAY_STREAM) return;
-        stream = rng_range(num_streams, STRAY_STREAM - 1);
+        stream = rng_range(r, num_streams, STRAY_STREAM - 1);
     } else if (strcmp(name, "REQ_TYPE") == 0) {
         type = 3;
     } else if (strcmp(name, "REQ_RANGE") == 0) {
-        switch (rng_range(0, 3)) {
+        switch (rng_range(r, 0, 3)) {
         case 0: pic_mbs = 0; break;
         case 1: width = 0; break;
         case 2: width = pic_mbs + 1; break;
         default: first_mb = pic_mbs - count + 1; break;
         }
-        if (rng_pct(30) && uncommitted_stream >= 0) stream = uncommitted_stream;
+        if (rng_pct(r, 30) && uncommitted_stream >= 0) stream = uncommitted_stream;
     } else if (strcmp(name, "REQ_ORDER") == 0) {
         /* a first slice inside an open picture, or a later slice outside one */
         first = st->open;
-        last = rng_pct(50);
-        if (!st->open && rng_pct(50)) last = 1;
+        last = rng_pct(r, 50);
+        if (!st->open && rng_pct(r, 50)) last = 1;
     } else if (strcmp(name, "REQ_DISABLED") == 0) {
-        if (disabled_stream >= 0 && (uncommitted_stream < 0 || rng_pct(50))) stream = disabled_stream;
+        if (disabled_stream >= 0 && (uncommitted_stream < 0 || rng_pct(r, 50))) stream = disabled_stream;
         else if (uncommitted_stream >= 0) stream = uncommitted_stream;
         else return;
         pic_mbs = 16;
         width = 4;
-        count = rng_range(1, 16);
+        count = rng_range(r, 1, 16);
     } else {
         return;
     }
     if (width > 1023) width = 1023;
-    beats = rng_pct(case_int("error_act_count_pct", 0)) ? wrong_act_beats(count) : count;
+    beats = rng_pct(r, case_int("error_act_count_pct", 0)) ? wrong_act_beats(r, count) : count;
     s = new_slice(stream, NULL, first_mb, count, pic_mbs, beats);
     s->error = 1;
     s->pic_type = type;
-    for (int k = 0; k < beats; k++) s->act[k] = make_act(rng_gauss(), 20, 2);
+    for (int k = 0; k < beats; k++) s->act[k] = make_act(r, rng_gauss(r), 20, 2);
     for (int k = 0; k < count; k++) s->cplx[k] = 300.0f;
-    pack_req(s->req, stream, type, 0, first, last, rng_pct(50), rng_range(0, 4095), pic_mbs, width, first_mb, count, 0);
+    draw_encoder(r, s);
+    pack_req(s->req, stream, type, 0, first, last, rng_pct(r, 50), rng_range(r, 0, 4095), pic_mbs, width, first_mb, count, 0);
     a = action_push(RC_ACT_REQ, 0, stream);
     a->slice = s;
 }
@@ -634,15 +724,16 @@ static void push_commit(const rc_cfg *c, int stream)
 
 static void push_refused_command(void)
 {
+    rc_random *r = &schedule_random;
     rc_action *a;
-    int op = rng_range(0, 5), stream;
-    if (op == 0 || rng_pct(30)) {
-        op = rng_pct(50) ? 0 : rng_range(6, 7);
-        stream = rng_range(0, stream_count - 1);
-    } else if ((op == RC_OP_INIT || op == RC_OP_READ) && uncommitted_stream >= 0 && rng_pct(50)) {
+    int op = rng_range(r, 0, 5), stream;
+    if (op == 0 || rng_pct(r, 30)) {
+        op = rng_pct(r, 50) ? 0 : rng_range(r, 6, 7);
+        stream = rng_range(r, 0, stream_count - 1);
+    } else if ((op == RC_OP_INIT || op == RC_OP_READ) && uncommitted_stream >= 0 && rng_pct(r, 50)) {
         stream = uncommitted_stream;
     } else if (num_streams < 256) {
-        stream = rng_range(num_streams, 255);
+        stream = rng_range(r, num_streams, 255);
     } else {
         op = 7;
         stream = 0;
@@ -672,17 +763,18 @@ static int any_active(void)
 static rc_stream *pick_stream(void)
 {
     static int last = -1;
+    rc_random *r = &schedule_random;
     int n = 0, pick;
 
     /* a wait for an idle block needs every picture closed first */
     if (case_int("idle_between", 0))
         for (int i = 0; i < stream_count; i++)
             if (streams[i].open) return &streams[i];
-    if (last >= 0 && (streams[last].open || streams[last].pictures_left > 0) && rng_pct(case_int("burst_pct", 30)))
+    if (last >= 0 && (streams[last].open || streams[last].pictures_left > 0) && rng_pct(r, case_int("burst_pct", 30)))
         return &streams[last];
     for (int i = 0; i < stream_count; i++)
         if (streams[i].open || streams[i].pictures_left > 0) n++;
-    pick = rng_range(0, n - 1);
+    pick = rng_range(r, 0, n - 1);
     for (int i = 0; i < stream_count; i++) {
         if (!(streams[i].open || streams[i].pictures_left > 0)) continue;
         if (pick-- == 0) {
@@ -695,6 +787,7 @@ static rc_stream *pick_stream(void)
 
 static void plan_actions(void)
 {
+    rc_random *r = &schedule_random;
     rc_stream *st;
     char word[32];
 
@@ -713,15 +806,15 @@ static void plan_actions(void)
     }
 
     /* injected errors and refused commands */
-    if (rng_permille(case_int("error_rate", 0)) && case_pick("errors", "", word, sizeof word)) {
+    if (rng_permille(r, case_int("error_rate", 0)) && case_pick(r, "errors", "", word, sizeof word)) {
         push_error_request(word);
         if (action_count) return;
     }
-    if (rng_permille(case_int("bad_cmd_rate", 0))) {
+    if (rng_permille(r, case_int("bad_cmd_rate", 0))) {
         push_refused_command();
         return;
     }
-    if (rng_permille(case_int("flush_rate", 0))) {
+    if (rng_permille(r, case_int("flush_rate", 0))) {
         action_push(RC_ACT_CMD, RC_OP_FLUSH_ALL, 0);
         for (int i = 0; i < stream_count; i++) {
             streams[i].open = 0;
@@ -730,13 +823,15 @@ static void plan_actions(void)
         return;
     }
 
+    /* from here on the stream's own draws */
     st = pick_stream();
+    r = &st->random;
     if (!st->open) {
-        if (!st->lossy && rng_permille(case_int("commit_rate", 0))) {
+        if (!st->lossy && rng_permille(r, case_int("commit_rate", 0))) {
             rc_cfg c;
             action_push(RC_ACT_WAIT, RC_WAIT_STREAM, st->id);
             draw_cfg(st, &c);
-            if (rng_pct(case_int("disable_pct", 0))) c.enable = 0;
+            if (rng_pct(r, case_int("disable_pct", 0))) c.enable = 0;
             st->cfg = c;
             st->gen++;
             st->dirty = 1;
@@ -746,8 +841,9 @@ static void plan_actions(void)
                 rc_action *a;
                 rc_slice *s = new_slice(st->id, NULL, 0, 1, st->pic_mbs, 1);
                 s->error = 1;
-                s->act[0] = make_act(0.0, 0, 0);
+                s->act[0] = make_act(r, 0.0, 0, 0);
                 s->cplx[0] = 100.0f;
+                draw_encoder(r, s);
                 pack_req(s->req, st->id, PIC_P, 0, 1, 1, 0, 0, st->pic_mbs, st->width, 0, 1, 0);
                 a = action_push(RC_ACT_REQ, 0, st->id);
                 a->slice = s;
@@ -757,12 +853,12 @@ static void plan_actions(void)
                 push_commit(&st->cfg, st->id);
                 return;
             }
-        } else if (!st->lossy && rng_permille(case_int("init_rate", 0))) {
+        } else if (!st->lossy && rng_permille(r, case_int("init_rate", 0))) {
             action_push(RC_ACT_WAIT, RC_WAIT_STREAM, st->id);
             action_push(RC_ACT_CMD, RC_OP_INIT, st->id);
             st->dirty = 1;
         }
-        if (rng_permille(case_int("read_rate", 0))) {
+        if (rng_permille(r, case_int("read_rate", 0))) {
             rc_action *a = action_push(RC_ACT_CMD, RC_OP_READ, st->id);
             rc_cfg_pack(&st->cfg, a->cfg);
             a->data[1] = (uint32_t)st->gen;
@@ -775,13 +871,13 @@ static void plan_actions(void)
         }
         start_picture(st);
     } else {
-        if (rng_permille(case_int("abandon_rate", 0))) {
+        if (rng_permille(r, case_int("abandon_rate", 0))) {
             action_push(RC_ACT_CMD, RC_OP_ABANDON, st->id);
             st->open = 0;
             st->dirty = 1;
             return;
         }
-        if (rng_permille(case_int("init_busy_rate", 0))) {
+        if (rng_permille(r, case_int("init_busy_rate", 0))) {
             rc_action *a = action_push(RC_ACT_CMD, RC_OP_INIT, st->id);
             a->data[0] = 1;
         }
@@ -789,7 +885,7 @@ static void plan_actions(void)
     push_slice_request(st);
 }
 
-static void setup_streams(void)
+static void setup_streams(uint64_t seed_base)
 {
     char word[32];
     int lossy_pct = case_int("lossy_pct", 0);
@@ -797,24 +893,26 @@ static void setup_streams(void)
     stream_count = clampi(case_int("streams", 1), 1, num_streams);
     for (int i = 0; i < stream_count; i++) {
         rc_stream *st = &streams[i];
+        rc_random *r = &st->random;
         memset(st, 0, sizeof *st);
+        rng_seed(r, seed_base, (uint64_t)i);
         st->id = i;
         st->in_use = 1;
-        st->width = case_draw("width", 1, 8);
-        st->height = case_draw("height", 1, 4);
+        st->width = case_draw(r, "width", 1, 8);
+        st->height = case_draw(r, "height", 1, 4);
         st->pic_mbs = st->width * st->height;
         st->gop = GOP_IPPP;
-        if (case_pick("gop", "ippp ibbp intra", word, sizeof word))
+        if (case_pick(r, "gop", "ippp ibbp intra", word, sizeof word))
             st->gop = strcmp(word, "intra") == 0 ? GOP_INTRA : strcmp(word, "ibbp") == 0 ? GOP_IBBP : GOP_IPPP;
-        st->gop_length = case_draw("gop_length", 8, 30);
-        st->b_frames = case_draw("b_frames", 1, 3);
-        st->idr_period = case_draw("idr_period", 0, 0);
-        st->pictures_left = case_draw("pictures", 3, 6);
-        st->cplx[PIC_P] = case_draw("complexity", 150, 1500);
-        st->cplx[PIC_I] = st->cplx[PIC_P] * case_draw("i_tenths", 25, 60) / 10.0;
-        st->cplx[PIC_B] = st->cplx[PIC_P] * case_draw("b_tenths", 4, 8) / 10.0;
+        st->gop_length = case_draw(r, "gop_length", 8, 30);
+        st->b_frames = case_draw(r, "b_frames", 1, 3);
+        st->idr_period = case_draw(r, "idr_period", 0, 0);
+        st->pictures_left = case_draw(r, "pictures", 3, 6);
+        st->cplx[PIC_P] = case_draw(r, "complexity", 150, 1500);
+        st->cplx[PIC_I] = st->cplx[PIC_P] * case_draw(r, "i_tenths", 25, 60) / 10.0;
+        st->cplx[PIC_B] = st->cplx[PIC_P] * case_draw(r, "b_tenths", 4, 8) / 10.0;
         st->scene = 1.0;
-        st->lossy = rng_pct(lossy_pct);
+        st->lossy = rng_pct(r, lossy_pct);
         any_lossy |= st->lossy;
         st->dirty = st->lossy;
         draw_cfg(st, &st->cfg);
@@ -850,13 +948,17 @@ static void push_initial_commits(void)
 
 int rc_env_open(const char *case_path, unsigned seed)
 {
+    uint64_t base;
     if (load_case(case_path) != 0) return -1;
-    rng_state = 0x5DEECE66Dull * (seed + 1);
-    for (const char *p = case_path; *p; p++) rng_state = rng_state * 31 + (unsigned char)*p;
+    base = 0x5DEECE66Dull * (seed + 1);
+    for (const char *p = case_path; *p; p++) base = base * 31 + (unsigned char)*p;
+    rng_seed(&schedule_random, base, MAX_STREAMS);
+    rng_seed(&timing_random, base, MAX_STREAMS + 1);
     num_streams = clampi(case_int("build.NUM_STREAMS", 256), 1, 256);
     slices_in_flight = clampi(case_int("build.SLICES_IN_FLIGHT", 32), 4, 64);
     fps = clampi(case_int("fps", 30), 1, 240);
-    setup_streams();
+    setup_streams(base);
+    if (getenv("AKB_RC_SCENARIO") && !scenario_file) scenario_file = fopen(getenv("AKB_RC_SCENARIO"), "w");
     push_initial_commits();
     return 0;
 }
@@ -949,6 +1051,7 @@ void rc_env_req_taken(void)
     rc_slice *s;
     if (taken_seq == ring_count) return;
     s = slice_at(taken_seq++);
+    scenario_slice(s);
     untaken_per_stream[s->stream]--;
     requests_by_number[s->stream]++;
     if (s->env_stream >= 0 && s->opens) streams[s->env_stream].opened++;
@@ -1012,26 +1115,14 @@ void rc_env_on_mbqp(const uint32_t *mbqp, unsigned char last, int64_t cycle)
     }
     s->qp_seen++;
     if (last) {
-        int64_t delay = case_draw("delay", 0, 40);
+        rc_random *r = &timing_random;
+        int64_t delay = case_draw(r, "delay", 0, 40);
         if (s->qp_seen == s->act_beats && s->act_beats != s->slice_mbs)
             act_count_slices[(mbqp[0] >> 8) & 1][s->act_beats > s->slice_mbs]++;
-        if (rng_permille(case_int("long_delay_rate", 20))) delay = case_draw("long_delay", 200, 2000);
+        if (rng_permille(r, case_int("long_delay_rate", 20))) delay = case_draw(r, "long_delay", 200, 2000);
         s->release = now_cycle + delay > last_release ? now_cycle + delay : last_release;
         last_release = s->release;
         s->qp_done = 1;
-        if (rng_permille(case_int("stray_rate", 0))) {
-            s->strays = rng_range(1, 2);
-            for (int k = 0; k < s->strays; k++) {
-                uint64_t r = rng_next() & 0x03FFFFFFFFFFFFFFull;
-                switch (rng_range(0, 3)) {
-                case 0: r = (r & ~3ull); break;
-                case 1: r = r | 3; break;
-                case 2: r = (r & ~0x3FFull) | 1 | (uint64_t)STRAY_STREAM << 2; r &= 0x1FFFFFFFFFFFFull; break;
-                default: r = (r & ~0x3FFull) | 2 | (uint64_t)STRAY_STREAM << 2; r &= 0x03FFFFFFFFFFFFFFull; break;
-                }
-                s->stray[k] = r;
-            }
-        }
         qp_seq++;
     }
 }
@@ -1040,11 +1131,13 @@ static uint64_t mb_record(rc_slice *s, int i)
 {
     int seen = s->qp_seen < s->act_beats ? s->qp_seen : s->act_beats;
     int qp = s->qp[i < seen ? i : seen - 1];
-    double bits = s->cplx[i] * pow(2.0, -(qp - 4) / 6.0) * (0.85 + 0.3 * rng_unit());
+    double bits = s->cplx[i] * pow(2.0, -(qp - 4) / 6.0) * s->noise[i];
     uint32_t b = (uint32_t)lround(fmin(fmax(bits, 0.0), 1048575.0));
     s->bit_sum = s->bit_sum + b < s->bit_sum ? 0xFFFFFFFFu : s->bit_sum + b;
+    if (scenario_file)
+        fprintf(scenario_file, "mb %d %d %d qp %d bits %u\n", s->stream, s->picture_serial, s->first_mb + i, qp, b);
     return 1 | (uint64_t)(s->stream & 255) << 2 | (uint64_t)((s->first_mb + i) & 0x3FFFF) << 10 |
-           (uint64_t)b << 28 | (uint64_t)(rng_pct(10) ? 1 : 0) << 48;
+           (uint64_t)b << 28 | (uint64_t)s->skipped[i] << 48;
 }
 
 /* The encoder rejected the descriptor: no packet, one slice record with
@@ -1067,7 +1160,7 @@ static uint64_t rejected_record(rc_slice *s)
 
 static uint64_t slice_record(rc_slice *s, int aborted, int mbs)
 {
-    uint64_t bytes = (s->bit_sum + 7ull) / 8 + 4 + (uint64_t)rng_range(5, 30);
+    uint64_t bytes = (s->bit_sum + 7ull) / 8 + 4 + (uint64_t)s->header_bytes;
     if (bytes > 0xFFFFFF) bytes = 0xFFFFFF;
     return 2 | (uint64_t)(s->stream & 255) << 2 | (uint64_t)(aborted & 1) << 10 | bytes << 16 |
            (uint64_t)(mbs & 0x3FFFF) << 40;
@@ -1089,11 +1182,7 @@ static int slice_next_record(rc_slice *s, uint64_t *rec)
         *rec = rejected_record(s);
         return 1;
     }
-    if (s->loss == LOSS_ABORT && k == 0) {
-        s->mb_sent = rng_range(0, mbs > 0 ? mbs - 1 : 0);
-        s->loss = -LOSS_ABORT;
-    }
-    if (s->loss == -LOSS_ABORT) mbs = s->mb_sent;
+    if (s->loss == LOSS_ABORT) mbs = s->mb_sent;
     if (k < mbs) {
         *rec = mb_record(s, k);
         if (s->env_stream >= 0) {
@@ -1104,8 +1193,8 @@ static int slice_next_record(rc_slice *s, uint64_t *rec)
         return 1;
     }
     if (k > mbs || s->loss == LOSS_SLICE_RECORD) return 0;
-    if (s->loss == -LOSS_ABORT) *rec = slice_record(s, 1, mbs);
-    else if (s->loss == LOSS_MBCOUNT) *rec = slice_record(s, 0, mbs + (rng_pct(50) ? 1 : -1));
+    if (s->loss == LOSS_ABORT) *rec = slice_record(s, 1, mbs);
+    else if (s->loss == LOSS_MBCOUNT) *rec = slice_record(s, 0, mbs + s->mbcount_error);
     else *rec = slice_record(s, 0, mbs);
     return 1;
 }
@@ -1117,11 +1206,7 @@ static int record_early(rc_slice *s, int lag)
     int k = s->rec_index - s->strays, mbs = s->slice_mbs;
     if (lag < 0 || s->dropped || s->loss == LOSS_RECORDS || s->loss == LOSS_REJECTED) return 0;
     if (k < 0) return 1;
-    if (s->loss == LOSS_ABORT) {
-        s->mb_sent = rng_range(0, mbs > 0 ? mbs - 1 : 0);
-        s->loss = -LOSS_ABORT;
-    }
-    if (s->loss == -LOSS_ABORT) mbs = s->mb_sent;
+    if (s->loss == LOSS_ABORT) mbs = s->mb_sent;
     return k < mbs && k + lag < s->qp_seen;
 }
 
@@ -1271,6 +1356,7 @@ static void case_checks(rc_stream *st)
 
 const char *rc_env_target(int index)
 {
+    if (scenario_file) fflush(scenario_file);
     if (target_count < 0) {
         int min_pictures = case_int("rate_pictures", 300);
         target_count = 0;
