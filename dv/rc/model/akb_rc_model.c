@@ -78,7 +78,8 @@ struct picture;
 struct slice;
 
 /* a stream's state from one fresh point to the next */
-typedef struct {
+typedef struct epoch {
+    struct epoch *copy;
     int started;
     model_state *history;
     size_t history_length, history_capacity;
@@ -101,6 +102,7 @@ typedef struct {
 } bits_point;
 
 typedef struct slice {
+    struct slice *copy;
     size_t number;
     int stream, pic_type, idr, first, last, act_valid, pic_act;
     uint32_t pic_mbs, width_mbs, first_mb, slice_mbs, extra_bits;
@@ -122,6 +124,7 @@ typedef struct slice {
 } slice;
 
 typedef struct picture {
+    struct picture *copy;
     size_t number;
     int stream;
     epoch *epoch;
@@ -212,7 +215,7 @@ typedef struct {
     uint64_t earliest, latest;
 } error_event;
 
-static struct {
+typedef struct {
     int num_streams, slices_in_flight;
     stream_context streams[MAX_STREAMS];
     uint32_t position, err, counters[COUNTERS];
@@ -245,16 +248,42 @@ static struct {
     size_t epoch_count, epoch_capacity;
 
     size_t request_number, picture_number;
-    int failures, unreported, trace;
+    int failures, unreported, trace, result;
     char message[512];
-} model;
 
-/* Plans with a picture in flight that had records back, and those among
-   them whose target or QP differ from a plan that counts the picture at its
-   T; the scenario reports them. */
+    /* Plans with a picture in flight that had records back, and those among
+       them whose target or QP differ from a plan that counts the picture at
+       its T; the scenario reports them. */
+    struct {
+        uint32_t partial, moved, over_moved;
+    } projection_counts[MAX_STREAMS];
+
+    /* bit k set: this candidate took the "after" order at fork k */
+    uint64_t orders;
+} model_data;
+
+/* Candidate states. A request still waiting for its plan at an ABANDON or
+   FLUSH_ALL can be dispatched before or after the marks, so the command
+   forks the state and every later input goes to each candidate. A candidate
+   is dropped as soon as it fails where another one does not. */
+#define MAX_CANDIDATES 16
+#define MAX_FORKS 64
+
+enum { FORK_OPEN, FORK_BEFORE, FORK_AFTER, FORK_EITHER };
+
+static model_data first_instance;
+static model_data *current = &first_instance;
+static model_data *candidates[MAX_CANDIDATES] = {&first_instance};
+static int candidate_count = 1;
+
 static struct {
-    uint32_t partial, moved, over_moved;
-} projection_counts[MAX_STREAMS];
+    int state, stream, affected;
+    uint64_t edge;
+} forks[MAX_FORKS];
+static int fork_count, last_fork = -1, left_waiting = -1;
+static char combined_message[2048];
+
+#define model (*current)
 
 static const field_spec sqp_fields[] = {
     {"qp", 0, 7},           {"error", 7, 1},     {"err_code", 8, 4},
@@ -556,7 +585,6 @@ static void free_all(void)
     free(model.epochs);
     free(model.errors);
     memset(&model, 0, sizeof model);
-    memset(projection_counts, 0, sizeof projection_counts);
 }
 
 /* Drop what no check can reach any more */
@@ -967,9 +995,9 @@ static void compute_plan(picture *p, const rc_config *c, const model_state *stat
 void rc_model_projection_counts(int stream, uint32_t *partial, uint32_t *moved, uint32_t *over_moved)
 {
     int s = stream >= 0 && stream < MAX_STREAMS ? stream : 0;
-    *partial = projection_counts[s].partial;
-    *moved = projection_counts[s].moved;
-    *over_moved = projection_counts[s].over_moved;
+    *partial = model.projection_counts[s].partial;
+    *moved = model.projection_counts[s].moved;
+    *over_moved = model.projection_counts[s].over_moved;
 }
 
 static void plan(picture *p, const rc_config *c, const model_state *state, size_t slots)
@@ -993,10 +1021,10 @@ static void plan(picture *p, const rc_config *c, const model_state *state, size_
         target = p->target;
         qp = p->qp;
         compute_plan(p, c, state, slots, projected);
-        projection_counts[p->stream].partial++;
+        model.projection_counts[p->stream].partial++;
         if (p->target != target || p->qp != qp) {
-            projection_counts[p->stream].moved++;
-            projection_counts[p->stream].over_moved += over;
+            model.projection_counts[p->stream].moved++;
+            model.projection_counts[p->stream].over_moved += over;
         }
     } else {
         compute_plan(p, c, state, slots, projected);
@@ -1533,7 +1561,7 @@ static void add_slice(picture *p, slice *s)
         p->closed = 1;
 }
 
-void rc_model_request(const uint32_t *req)
+static void request_one(const uint32_t *req)
 {
     slice *s = calloc(1, sizeof *s);
     stream_context *stream;
@@ -1602,7 +1630,7 @@ void rc_model_request(const uint32_t *req)
     progress();
 }
 
-void rc_model_activity(const uint32_t *act, int last)
+static void activity_one(const uint32_t *act, int last)
 {
     slice *s;
     beat b;
@@ -1655,7 +1683,7 @@ void rc_model_activity(const uint32_t *act, int last)
     progress();
 }
 
-void rc_model_stat(const uint32_t *rec)
+static void stat_one(const uint32_t *rec)
 {
     int kind = (int)(rec[0] & 3);
     int stream = (int)((rec[0] >> 2) & 255);
@@ -1696,7 +1724,7 @@ void rc_model_stat(const uint32_t *rec)
 
 /* Commands */
 
-void rc_model_reset(int num_streams, int slices_in_flight)
+static void reset_one(int num_streams, int slices_in_flight)
 {
     free_all();
     model.num_streams = num_streams < 1 ? 1 : num_streams > MAX_STREAMS ? MAX_STREAMS : num_streams;
@@ -1705,16 +1733,16 @@ void rc_model_reset(int num_streams, int slices_in_flight)
 }
 
 /* The access can have waited up to 16 cycles before the edge it completed at */
-void rc_model_refuse(int stream)
+static void refuse(int stream)
 {
     set_err_between(ERR_CMD_REFUSED, stream, model.edge > 16 ? model.edge - 16 : 0, model.edge);
 }
 
-void rc_model_commit(int stream, const uint32_t *cfg)
+static void commit_one(int stream, const uint32_t *cfg)
 {
     stream_context *context;
     if (stream < 0 || stream >= model.num_streams) {
-        rc_model_refuse(stream);
+        refuse(stream);
         return;
     }
     context = &model.streams[stream];
@@ -1730,16 +1758,16 @@ void rc_model_commit(int stream, const uint32_t *cfg)
     }
 }
 
-int rc_model_init(int stream)
+static int init_one(int stream)
 {
     stream_context *context;
     if (stream < 0 || stream >= model.num_streams) {
-        rc_model_refuse(stream);
+        refuse(stream);
         return 0;
     }
     context = &model.streams[stream];
     if (!context->committed || context->open || context->in_flight > 0 || context->held > 0) {
-        rc_model_refuse(stream);
+        refuse(stream);
         return 0;
     }
     context->mean_valid = 0;
@@ -1747,22 +1775,23 @@ int rc_model_init(int stream)
     return 1;
 }
 
-int rc_model_read(int stream)
+static int read_one(int stream)
 {
     if (stream < 0 || stream >= model.num_streams || !model.streams[stream].committed) {
-        rc_model_refuse(stream);
+        refuse(stream);
         return 0;
     }
     return 1;
 }
 
+/* A first slice that is not dispatched yet leaves its picture open */
 static void abandon_stream(int stream)
 {
     stream_context *context = &model.streams[stream];
     for (size_t i = 0; i < model.queue_count; i++)
         if (model.queue[i].stream == stream)
             model.queue[i].abandoned = 1;
-    if (context->open) {
+    if (context->open && context->open_picture->slices[0]->dispatched) {
         entry e;
         picture *p = context->open_picture;
         memset(&e, 0, sizeof e);
@@ -1781,30 +1810,50 @@ static void abandon_stream(int stream)
     }
 }
 
-void rc_model_abandon(int stream)
+/* ABANDON of one stream, or FLUSH_ALL for a negative stream. A deferred
+   request is taken out of the queue first and dispatched again after the
+   marks, so it is not marked and its picture stays open. */
+static void abandon_one(int stream, slice *deferred)
 {
-    if (stream < 0 || stream >= model.num_streams) {
-        rc_model_refuse(stream);
-        return;
+    if (deferred) {
+        model.queue_count--;
+        model.dispatch_next--;
+        deferred->dispatched = 0;
+        model.streams[deferred->stream].in_flight -= deferred->first;
+        model.streams[deferred->stream].held++;
     }
-    abandon_stream(stream);
+    if (stream >= 0)
+        abandon_stream(stream);
+    else
+        for (int s = 0; s < model.num_streams; s++)
+            abandon_stream(s);
     retire_abandoned();
     dispatch();
     progress();
 }
 
-void rc_model_flush_all(void)
+/* The newest request, when it has no response yet and the command can order
+   it either way. In the block it may still wait for its plan or its check,
+   while the model dispatched it at once. */
+static slice *deferrable(int stream)
 {
-    for (int stream = 0; stream < model.num_streams; stream++)
-        abandon_stream(stream);
-    retire_abandoned();
-    dispatch();
-    progress();
+    slice *s;
+    if (model.sqp_next >= slice_end())
+        return NULL;
+    s = slice_at(slice_end() - 1);
+    if (s->error || !s->dispatched || model.queue_count == 0 ||
+        model.queue[model.queue_count - 1].slice != s || model.dispatch_next != slice_end())
+        return NULL;
+    if (stream < 0 || stream == s->stream)
+        return s;
+
+    /* another stream's marks do not move the entry, only its synthetic entry does */
+    return model.streams[stream].open ? s : NULL;
 }
 
 /* Checks */
 
-int rc_model_check_sqp(const uint32_t *sqp)
+static int check_sqp_one(const uint32_t *sqp)
 {
     slice *s;
     if (model.sqp_next >= slice_end()) {
@@ -1834,7 +1883,7 @@ int rc_model_check_sqp(const uint32_t *sqp)
     return end_check();
 }
 
-int rc_model_check_mbqp(const uint32_t *mbqp, int last)
+static int check_mbqp_one(const uint32_t *mbqp, int last)
 {
     beat *b;
     if (model.mbqp_next >= beat_end()) {
@@ -1854,7 +1903,7 @@ int rc_model_check_mbqp(const uint32_t *mbqp, int last)
     return end_check();
 }
 
-int rc_model_check_rpt(const uint32_t *rpt)
+static int check_rpt_one(const uint32_t *rpt)
 {
     picture *p;
     if (model.report_next >= report_end()) {
@@ -1870,9 +1919,8 @@ int rc_model_check_rpt(const uint32_t *rpt)
     return end_check();
 }
 
-const char *rc_model_error(void) { return model.message; }
 
-int rc_model_finish(void)
+static int finish_one(void)
 {
     int before = model.failures;
     for (size_t i = 0; i < model.pending_count; i++) {
@@ -1913,24 +1961,22 @@ int rc_model_pending(void)
     return count;
 }
 
-int rc_model_failures(void) { return model.failures; }
 
 /* Registers */
 
 uint32_t rc_model_err_bits(void) { return model.err; }
 
-void rc_model_clear_err(uint32_t bits)
+static void clear_err_one(uint32_t bits)
 {
     model.err &= ~bits;
     if (model.err == 0)
         model.error_count = 0;
 }
 
-void rc_model_edge(uint64_t cycle) { model.edge = cycle; }
 
 /* An error can be the first when no other was surely found before it. Of
    errors found in one cycle the lowest bit wins, so a tie accepts both. */
-int rc_model_check_err_first(uint32_t value)
+static int check_err_first_one(uint32_t value)
 {
     uint64_t first_latest = UINT64_MAX;
     if (model.error_count == 0)
@@ -1951,17 +1997,16 @@ int rc_model_check_err_first(uint32_t value)
 
 uint32_t rc_model_counter(int index) { return index >= 0 && index < COUNTERS ? model.counters[index] : 0; }
 
-void rc_model_write_counter(int index, uint32_t value)
-{
-    if (index >= 0 && index < COUNTERS)
-        model.counters[index] = value;
-}
 
-/* Decisions at the current position */
+/* Decisions at the current position. A run without the RTL takes the
+   first candidate, which dispatched every waiting request before the marks. */
+
+static void keep_first(void);
 
 int rc_model_next_sqp(uint32_t *sqp)
 {
     slice *s;
+    keep_first();
     if (model.sqp_next >= slice_end())
         return 0;
     s = slice_at(model.sqp_next);
@@ -1986,6 +2031,7 @@ int rc_model_next_sqp(uint32_t *sqp)
 int rc_model_next_mbqp(uint32_t *mbqp, int *last)
 {
     beat *b;
+    keep_first();
     if (model.mbqp_next >= beat_end())
         return 0;
     b = beat_at(model.mbqp_next);
@@ -2013,6 +2059,7 @@ int rc_model_next_mbqp(uint32_t *mbqp, int *last)
 int rc_model_next_rpt(uint32_t *rpt)
 {
     picture *p;
+    keep_first();
     if (model.report_next >= report_end())
         return 0;
     p = report_at(model.report_next);
@@ -2024,4 +2071,408 @@ int rc_model_next_rpt(uint32_t *rpt)
     memcpy(rpt, p->report, sizeof p->report);
     progress();
     return 1;
+}
+
+/* Candidates */
+
+static void *duplicate(const void *from, size_t size)
+{
+    void *to;
+    if (!from)
+        return NULL;
+    to = malloc(size ? size : 1);
+    if (!to)
+        abort();
+    memcpy(to, from, size);
+    return to;
+}
+
+#define DUPLICATE(array, capacity) duplicate((array), (capacity) * sizeof *(array))
+#define COPY_OF(pointer) ((pointer) ? (pointer)->copy : NULL)
+
+/* Deep copy of one state. Every picture is held by its epoch and every live
+   slice by the slice list, so the copies are made there first and the other
+   pointers are then moved over through the copy links. */
+static model_data *clone_model(model_data *from)
+{
+    model_data *to = duplicate(from, sizeof *from);
+
+    to->epochs = DUPLICATE(from->epochs, from->epoch_capacity);
+    for (size_t i = 0; i < from->epoch_count; i++) {
+        epoch *e = from->epochs[i], *n = duplicate(e, sizeof *e);
+        e->copy = n;
+        to->epochs[i] = n;
+        n->history = DUPLICATE(e->history, e->history_capacity);
+        n->pictures = DUPLICATE(e->pictures, e->picture_capacity);
+        for (size_t j = 0; j < e->picture_count; j++) {
+            picture *p = e->pictures[j], *q = duplicate(p, sizeof *p);
+            p->copy = q;
+            n->pictures[j] = q;
+            q->epoch = n;
+            q->slices = DUPLICATE(p->slices, p->slice_capacity);
+            q->decisions = DUPLICATE(p->decisions, p->decision_capacity);
+            q->points = DUPLICATE(p->points, p->point_capacity);
+        }
+    }
+
+    to->slices = DUPLICATE(from->slices, from->slice_capacity);
+    for (size_t i = 0; i < from->slice_count; i++) {
+        slice *s = from->slices[i], *n = duplicate(s, sizeof *s);
+        s->copy = n;
+        to->slices[i] = n;
+        n->picture = COPY_OF(s->picture);
+    }
+
+    for (size_t i = 0; i < to->epoch_count; i++) {
+        epoch *e = to->epochs[i];
+        for (size_t j = 0; j < e->picture_count; j++) {
+            picture *q = e->pictures[j];
+            /* a complete picture keeps its counts but not its lists */
+            for (size_t k = 0; q->slices && k < q->slice_count; k++)
+                q->slices[k] = q->slices[k]->copy;
+            for (size_t k = 0; q->decisions && k < q->decision_count; k++)
+                q->decisions[k].slice = COPY_OF(q->decisions[k].slice);
+        }
+    }
+
+    to->beats = DUPLICATE(from->beats, from->beat_capacity);
+    for (size_t i = 0; i < to->beat_count; i++)
+        to->beats[i].slice = COPY_OF(to->beats[i].slice);
+    to->queue = DUPLICATE(from->queue, from->queue_capacity);
+    for (size_t i = 0; i < to->queue_count; i++) {
+        to->queue[i].slice = COPY_OF(to->queue[i].slice);
+        to->queue[i].picture = COPY_OF(to->queue[i].picture);
+    }
+    to->reports = DUPLICATE(from->reports, from->report_capacity);
+    for (size_t i = 0; i < to->report_count; i++)
+        to->reports[i] = to->reports[i]->copy;
+    to->pending = DUPLICATE(from->pending, from->pending_capacity);
+    for (size_t i = 0; i < to->pending_count; i++)
+        to->pending[i] = to->pending[i]->copy;
+    to->errors = DUPLICATE(from->errors, from->error_capacity);
+    for (int i = 0; i < MAX_STREAMS; i++) {
+        stream_context *stream = &to->streams[i];
+        stream->versions = DUPLICATE(stream->versions, stream->version_capacity);
+        stream->epoch = COPY_OF(stream->epoch);
+        stream->open_picture = COPY_OF(stream->open_picture);
+    }
+    return to;
+}
+
+static void drop_candidate(model_data *candidate)
+{
+    current = candidate;
+    free_all();
+    if (candidate != &first_instance)
+        free(candidate);
+}
+
+static void keep_first(void)
+{
+    for (int i = 1; i < candidate_count; i++)
+        drop_candidate(candidates[i]);
+    candidate_count = 1;
+    current = candidates[0];
+}
+
+#define SAME(field) (a->field == b->field)
+#define NUMBER_OF(pointer) ((pointer) ? (long long)(pointer)->number : -1)
+
+static int same_picture(const picture *a, const picture *b)
+{
+    return SAME(number) && SAME(plan_done) && SAME(qp) && SAME(target) && SAME(position) && SAME(cfg_gen) &&
+           SAME(completions) && SAME(slice_count) && SAME(closed) && SAME(closed_by_abandon) && SAME(issue_done) &&
+           SAME(mbs) && SAME(beats_done) && SAME(qp_sum) && SAME(act_sum) && SAME(bits) && SAME(records) &&
+           SAME(bytes) && SAME(lost) && SAME(invalid) && SAME(aborted) && SAME(job_made) && SAME(job_applied) &&
+           SAME(job_position) && SAME(report_taken) && SAME(decisions_done) && SAME(complete) &&
+           !memcmp(a->report, b->report, sizeof a->report);
+}
+
+/* Two candidates whose forks no longer show in anything still to come.
+   Merging only ever drops a candidate, so a miss here costs a false
+   failure, never a false pass. */
+static int same_future(const model_data *a, const model_data *b)
+{
+    if (!SAME(position) || !SAME(err) || memcmp(a->counters, b->counters, sizeof a->counters) ||
+        !SAME(slice_base) || !SAME(slice_count) || !SAME(sqp_next) || !SAME(act_next) || !SAME(dispatch_next) ||
+        !SAME(beat_count) || !SAME(mbqp_next) || !SAME(queue_count) || !SAME(report_count) ||
+        !SAME(report_next) || !SAME(pending_count) || !SAME(epoch_count) || !SAME(failures))
+        return 0;
+    for (size_t i = 0; i < a->queue_count; i++) {
+        const entry *x = &a->queue[i], *y = &b->queue[i];
+        if (NUMBER_OF(x->slice) != NUMBER_OF(y->slice) || NUMBER_OF(x->picture) != NUMBER_OF(y->picture) ||
+            x->abandoned != y->abandoned || x->synthetic != y->synthetic || x->mb_sum != y->mb_sum ||
+            x->mb_records != y->mb_records)
+            return 0;
+    }
+    for (size_t i = 0; i < a->slice_count; i++) {
+        const slice *x = a->slices[i], *y = b->slices[i];
+        if (x->dispatched != y->dispatched || x->retired != y->retired || x->resolved != y->resolved ||
+            x->qp != y->qp || x->compared != y->compared || NUMBER_OF(x->picture) != NUMBER_OF(y->picture))
+            return 0;
+    }
+    for (size_t i = 0; i < a->report_count; i++)
+        if (!same_picture(a->reports[i], b->reports[i]))
+            return 0;
+    for (size_t i = 0; i < a->pending_count; i++)
+        if (!same_picture(a->pending[i], b->pending[i]))
+            return 0;
+    for (int s = 0; s < a->num_streams; s++) {
+        const stream_context *x = &a->streams[s], *y = &b->streams[s];
+        const epoch *ex = x->epoch, *ey = y->epoch;
+        if (x->open != y->open || NUMBER_OF(x->open_picture) != NUMBER_OF(y->open_picture) ||
+            x->in_flight != y->in_flight || x->held != y->held || x->pic_seq != y->pic_seq ||
+            x->mean_valid != y->mean_valid || x->mean != y->mean || (ex == NULL) != (ey == NULL))
+            return 0;
+        if (ex && (ex->history_length != ey->history_length || ex->picture_count != ey->picture_count ||
+                   ex->plans_done != ey->plans_done || ex->jobs_made != ey->jobs_made ||
+                   memcmp(ex->lastqp, ey->lastqp, sizeof ex->lastqp) ||
+                   memcmp(ex->history, ey->history, ex->history_length * sizeof *ex->history)))
+            return 0;
+    }
+    return 1;
+}
+
+/* Keeps the candidates with the fewest failures, merges those that have
+   become alike, then closes every fork on which the survivors agree */
+static void settle(void)
+{
+    int least = candidates[0]->failures, kept = 0;
+    for (int i = 1; i < candidate_count; i++)
+        if (candidates[i]->failures < least)
+            least = candidates[i]->failures;
+    for (int i = 0; i < candidate_count; i++) {
+        if (candidates[i]->failures == least)
+            candidates[kept++] = candidates[i];
+        else
+            drop_candidate(candidates[i]);
+    }
+    candidate_count = kept;
+
+    kept = 1;
+    for (int i = 1; i < candidate_count; i++) {
+        int merged = 0;
+        for (int j = 0; j < kept && !merged; j++) {
+            if (!same_future(candidates[j], candidates[i]))
+                continue;
+            for (int k = 0; k < fork_count; k++)
+                if ((candidates[j]->orders ^ candidates[i]->orders) >> k & 1)
+                    forks[k].state = FORK_EITHER;
+            merged = 1;
+        }
+        if (merged)
+            drop_candidate(candidates[i]);
+        else
+            candidates[kept++] = candidates[i];
+    }
+    candidate_count = kept;
+    current = candidates[0];
+
+    for (int k = 0; k < fork_count; k++) {
+        uint64_t bit = (uint64_t)1 << k;
+        int after = 0;
+        if (forks[k].state != FORK_OPEN)
+            continue;
+        for (int i = 0; i < candidate_count; i++)
+            after += (candidates[i]->orders & bit) != 0;
+        if (after != 0 && after != candidate_count)
+            continue;
+        forks[k].state = after ? FORK_AFTER : FORK_BEFORE;
+        if (current->trace)
+            printf("MODEL command at edge %llu: the request of stream %d was dispatched %s the marks\n",
+                   (unsigned long long)forks[k].edge, forks[k].stream, after ? "after" : "before");
+    }
+}
+
+static void abandon_all(int stream)
+{
+    int count = candidate_count, forked = 0;
+    last_fork = left_waiting = -1;
+    for (int i = 0; i < count; i++) {
+        slice *s;
+        current = candidates[i];
+        s = deferrable(stream);
+        if (model.dispatch_next < slice_end()) {
+            slice *waiting = slice_at(model.dispatch_next);
+            if (!waiting->error && waiting->first && (stream < 0 || stream == waiting->stream))
+                left_waiting = waiting->stream;
+        }
+        if (s && candidate_count < MAX_CANDIDATES && fork_count < MAX_FORKS) {
+            model_data *after = clone_model(current);
+            after->orders |= (uint64_t)1 << fork_count;
+            candidates[candidate_count++] = after;
+            if (!forked) {
+                forks[fork_count].state = FORK_OPEN;
+                forks[fork_count].stream = s->stream;
+                forks[fork_count].affected = stream < 0 || stream == s->stream;
+                forks[fork_count].edge = current->edge;
+                forked = 1;
+            }
+            current = after;
+            abandon_one(stream, after->slices[after->slice_count - 1]);
+            current = candidates[i];
+        }
+        abandon_one(stream, NULL);
+    }
+    if (forked)
+        last_fork = fork_count++;
+    settle();
+}
+
+void rc_model_reset(int num_streams, int slices_in_flight)
+{
+    keep_first();
+    if (current != &first_instance) {
+        drop_candidate(current);
+        candidates[0] = current = &first_instance;
+    }
+    fork_count = 0;
+    last_fork = left_waiting = -1;
+    reset_one(num_streams, slices_in_flight);
+}
+
+#define EACH_CANDIDATE(statement)                                              \
+    do {                                                                       \
+        for (int each = 0; each < candidate_count; each++) {                   \
+            current = candidates[each];                                        \
+            statement;                                                         \
+        }                                                                      \
+        settle();                                                              \
+    } while (0)
+
+void rc_model_refuse(int stream) { EACH_CANDIDATE(refuse(stream)); }
+
+void rc_model_commit(int stream, const uint32_t *cfg) { EACH_CANDIDATE(commit_one(stream, cfg)); }
+
+int rc_model_init(int stream)
+{
+    EACH_CANDIDATE(model.result = init_one(stream));
+    return model.result;
+}
+
+int rc_model_read(int stream)
+{
+    EACH_CANDIDATE(model.result = read_one(stream));
+    return model.result;
+}
+
+void rc_model_abandon(int stream)
+{
+    last_fork = left_waiting = -1;
+    if (stream < 0 || stream >= model.num_streams)
+        EACH_CANDIDATE(refuse(stream));
+    else
+        abandon_all(stream);
+}
+
+void rc_model_flush_all(void) { abandon_all(-1); }
+
+void rc_model_request(const uint32_t *req) { EACH_CANDIDATE(request_one(req)); }
+
+void rc_model_activity(const uint32_t *act, int last) { EACH_CANDIDATE(activity_one(act, last)); }
+
+void rc_model_stat(const uint32_t *rec) { EACH_CANDIDATE(stat_one(rec)); }
+
+int rc_model_check_sqp(const uint32_t *sqp)
+{
+    EACH_CANDIDATE(model.result = check_sqp_one(sqp));
+    return model.result;
+}
+
+int rc_model_check_mbqp(const uint32_t *mbqp, int last)
+{
+    EACH_CANDIDATE(model.result = check_mbqp_one(mbqp, last));
+    return model.result;
+}
+
+int rc_model_check_rpt(const uint32_t *rpt)
+{
+    EACH_CANDIDATE(model.result = check_rpt_one(rpt));
+    return model.result;
+}
+
+/* Forks the survivors still disagree on stay open until the end, where
+   both orders matched every beat */
+int rc_model_finish(void)
+{
+    int before = model.failures;
+    EACH_CANDIDATE(finish_one());
+    if (candidate_count == 1)
+        for (int k = 0; k < fork_count; k++)
+            if (forks[k].state == FORK_OPEN)
+                forks[k].state = FORK_EITHER;
+    return model.failures - before;
+}
+
+void rc_model_clear_err(uint32_t bits) { EACH_CANDIDATE(clear_err_one(bits)); }
+
+void rc_model_edge(uint64_t cycle)
+{
+    for (int i = 0; i < candidate_count; i++)
+        candidates[i]->edge = cycle;
+}
+
+void rc_model_write_counter(int index, uint32_t value)
+{
+    if (index >= 0 && index < COUNTERS)
+        for (int i = 0; i < candidate_count; i++)
+            candidates[i]->counters[index] = value;
+}
+
+int rc_model_check_err_first(uint32_t value)
+{
+    for (int i = 0; i < candidate_count; i++) {
+        current = candidates[i];
+        if (check_err_first_one(value)) {
+            current = candidates[0];
+            return 1;
+        }
+    }
+    current = candidates[0];
+    return 0;
+}
+
+int rc_model_failures(void) { return model.failures; }
+
+/* With more than one candidate left every one of them has failed, so each
+   message is given with the orders that candidate took */
+const char *rc_model_error(void)
+{
+    size_t used = 0;
+    if (candidate_count == 1)
+        return model.message;
+    used += (size_t)snprintf(combined_message, sizeof combined_message,
+                             "no order of the requests waiting at ABANDON or FLUSH_ALL matches");
+    for (int i = 0; i < candidate_count && used < sizeof combined_message; i++) {
+        used += (size_t)snprintf(combined_message + used, sizeof combined_message - used, "%s", i ? "; " : ": ");
+        for (int k = 0; k < fork_count && used < sizeof combined_message; k++)
+            if (forks[k].state == FORK_OPEN)
+                used += (size_t)snprintf(combined_message + used, sizeof combined_message - used,
+                                         "stream %d %s at edge %llu, ", forks[k].stream,
+                                         candidates[i]->orders >> k & 1 ? "after" : "before",
+                                         (unsigned long long)forks[k].edge);
+        if (used < sizeof combined_message)
+            used += (size_t)snprintf(combined_message + used, sizeof combined_message - used, "%s",
+                                     candidates[i]->message);
+    }
+    return combined_message;
+}
+
+int rc_model_undecided_stream(void)
+{
+    if (left_waiting >= 0)
+        return left_waiting;
+    if (last_fork < 0 || !forks[last_fork].affected || forks[last_fork].state == FORK_BEFORE)
+        return -1;
+    return forks[last_fork].stream;
+}
+
+void rc_model_orders(uint32_t *before, uint32_t *after, uint32_t *either)
+{
+    *before = *after = *either = 0;
+    for (int k = 0; k < fork_count; k++) {
+        *before += forks[k].state == FORK_BEFORE;
+        *after += forks[k].state == FORK_AFTER;
+        *either += forks[k].state == FORK_OPEN || forks[k].state == FORK_EITHER;
+    }
 }

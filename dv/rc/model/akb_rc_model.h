@@ -40,6 +40,15 @@ int rc_model_pending(void);
 /* Failures since reset */
 int rc_model_failures(void);
 
+/* A request still waiting for its plan at ABANDON or FLUSH_ALL can be
+   dispatched before or after the marks, and the model follows both until
+   the beats tell them apart. rc_model_undecided_stream gives the stream of
+   such a request after the last command when its picture can have stayed
+   open, else -1. rc_model_orders counts the commands by the order that held
+   (either: both matched every beat). */
+int rc_model_undecided_stream(void);
+void rc_model_orders(uint32_t *before, uint32_t *after, uint32_t *either);
+
 /* Registers: expected ERR bits and counters (index = (address - 0x80) / 4).
    rc_model_edge gives the cycle of the transfers that follow, and
    rc_model_check_err_first returns 1 when an ERR_FIRST value is one the

@@ -40,6 +40,9 @@ package akb_rc_tb_pkg;
   import "DPI-C" function int rc_model_finish();
   import "DPI-C" function int rc_model_pending();
   import "DPI-C" function int rc_model_failures();
+  import "DPI-C" function int rc_model_undecided_stream();
+  import "DPI-C" function void rc_model_orders(output int unsigned marked, output int unsigned unmarked,
+                                               output int unsigned either);
   import "DPI-C" function int unsigned rc_model_err_bits();
   import "DPI-C" function void rc_model_clear_err(input int unsigned bits);
   import "DPI-C" function void rc_model_edge(input longint cycle);
@@ -710,6 +713,7 @@ package akb_rc_tb_pkg;
     int          busy_commits;
     int          early_commands;
     int          early_waiting;
+    int          closing_abandons;
 
     function new(virtual akb_rc_tb_if vif, int num_streams, int slices_in_flight);
       this.vif = vif;
@@ -854,9 +858,10 @@ package akb_rc_tb_pkg;
     // ----------------------------------------------------------------------
     // scenario actions
 
-    task command(int op, int stream, bit [127:0] data, bit [383:0] cfg);
+    task command(int op, int stream, bit [127:0] data, bit [383:0] cfg, bit closing = 0);
       int max_wait = 16;
       int start_epoch = epoch;
+      int undecided;
       bit early = 0;
       logic [31:0] value;
       if (op == OpCommit)
@@ -870,7 +875,7 @@ package akb_rc_tb_pkg;
       // for commands with requests waiting. The statistics input is then
       // held idle while the slices of the stream retire.
       if (op == OpAbandon || op == OpFlushAll) begin
-        if (opt.early_cmd_pct != 0) early = $urandom_range(99) < opt.early_cmd_pct;
+        if (opt.early_cmd_pct != 0 && !closing) early = $urandom_range(99) < opt.early_cmd_pct;
         if (early) begin
           early_commands++;
           if (mon.requests != mon.answers) early_waiting++;
@@ -895,6 +900,20 @@ package akb_rc_tb_pkg;
       stat_pause = 0;
       if (epoch != start_epoch) return;
       rc_env_cmd_done(op, stream, apb.slverr);
+
+      // A waiting first slice of an abandoned stream that went out after the
+      // marks left its picture open, or its slice waiting for records that
+      // the generator has dropped. Once every request has its response we
+      // abandon the stream again, which closes it in both orders.
+      undecided = early ? rc_model_undecided_stream() : -1;
+      if (undecided >= 0) begin
+        while (mon.requests != mon.answers) begin
+          @(posedge vif.clk);
+          if (epoch != start_epoch) return;
+        end
+        closing_abandons++;
+        command(OpAbandon, undecided, '0, '0, 1);
+      end
       if (data[0] && !apb.slverr)
         rc_log::fail($sformatf("CMD op %0d stream %0d at cycle %0d was not refused", op, stream, vif.cycle));
       if (op == OpRead && !apb.slverr) begin
@@ -1223,9 +1242,13 @@ package akb_rc_tb_pkg;
 
     // A test that asks for a command scenario must have made it
     function void check_scenarios();
+      int unsigned marked, unmarked, either;
+      rc_model_orders(marked, unmarked, either);
       if (busy_commits != 0 || early_commands != 0)
-        $display("TB COMMANDS busy commits %0d, early ABANDON or FLUSH_ALL %0d, with requests waiting %0d",
-                 busy_commits, early_commands, early_waiting);
+        $display("TB COMMANDS busy commits %0d, early ABANDON or FLUSH_ALL %0d, with requests waiting %0d%s",
+                 busy_commits, early_commands, early_waiting,
+                 $sformatf(", dispatched before the marks %0d, after %0d, either %0d, closing ABANDON %0d", marked,
+                           unmarked, either, closing_abandons));
       if (opt.busy_commit_pct != 0 && busy_commits == 0) rc_log::fail("no COMMIT was sent to a busy stream");
       if (opt.early_cmd_pct != 0 && early_waiting == 0)
         rc_log::fail("no ABANDON or FLUSH_ALL was sent while a request waited for its response");
