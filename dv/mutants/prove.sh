@@ -57,9 +57,16 @@ SBY
   exit 0
 fi
 
+# The other modules of the block go in unchanged, so that a module with
+# instances elaborates. PROVE_PARAMS_ID in prove_params.txt can shrink its
+# tables for the proof.
+others=$(grep -v -e '^[+-]' -e '_pkg\.sv$' "$filelist" | grep -v "/$top\.sv\$" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
+others="$others $(sed "s#^#$root/rtl/prim/#" "$root/rtl/prim/models.f" | tr '\n' ' ')"
+params=$(awk -v id="$id" '$1 == id { $1 = ""; print }' "$here/prove_params.txt" 2> /dev/null)
+
 design() {
   cat << DESIGN
-read_slang -D AKB_NO_SVA -I $root/rtl/include $packages $work/$1.sv --top $top
+read_slang -D AKB_NO_SVA -I $root/rtl/include $packages $others $work/$1.sv --top $top $params
 prep -top $top
 memory_map
 opt -fast

@@ -164,9 +164,12 @@ if [[ ! -f $table ]]; then
   echo "0 passed, 1 failed"
   exit 1
 fi
-waived=$( [[ -f $waivers ]] && awk '!/^#/ && $2 == "waived:"' "$waivers" | wc -l || echo 0)
-if [[ $waived -gt 2 ]]; then
-  echo "$waived waived mutants, at most 2 are allowed" | tee "$build/logs/mutants/waivers.log"
+# at most two waivers for each block's thirty rows
+waived=$( [[ -f $waivers ]] && awk -F'\t' 'NR == FNR { if (!/^#/ && $1 != "id") block[$1] = ($3 ~ /^rtl\/rc\//) ? "Akebia-RC" : "Akebia-EC"; next }
+  !/^#/ && $2 == "waived:" { split($0, word, " "); count[block[word[1]]]++ }
+  END { for (b in count) if (count[b] > 2) print count[b] " waived mutants of " b }' "$table" "$waivers")
+if [[ -n $waived ]]; then
+  echo "$waived, at most 2 are allowed" | tee "$build/logs/mutants/waivers.log"
   echo fail > "$build/results/mutants/waivers"
 fi
 
