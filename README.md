@@ -5,7 +5,8 @@ macroblock syntax records on a 256-bit AXI4-Stream and produces an Annex B
 byte stream on a 64-bit AXI4-Stream, one packet per NAL unit, with CAVLC or
 CABAC coding, a per-macroblock bit-count sideband for rate control and an APB4
 register block. Mode decision, transform and quantization are upstream.
-This is release 1.0 (`VERSION` register 0x00010000).
+This is release 1.1 (`VERSION` register 0x00010100), which adds a slice
+record for every rejected slice descriptor to the statistics sideband.
 
 ```
  s_axis (256) --> ingress --> MB store (2 slots) --+--> header writer ---------------------+
@@ -41,7 +42,9 @@ streams can be interleaved.
 - Record validation with slice abort and resynchronization at the next slice.
 - Emulation prevention on eight bytes per cycle; start codes; `tkeep` and
   `tuser` (stream tag, start of packet, abort).
-- Statistics sideband: coded bits of every macroblock and bytes of every slice.
+- Statistics sideband: coded bits of every macroblock, bytes of every slice,
+  and a record flagged rejected for every descriptor the block rejects, so
+  that a rate controller can pair one record with every slice it planned.
 - Build options `CABAC_EN`, `TRANSFORM_8X8_EN`, `HIGH422_EN`; ports, record
   formats and registers are the same in every build.
 
@@ -110,10 +113,10 @@ Figures from `make test` (seed 1) unless another target is named.
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.3% of branches | `make coverage` |
 | Cover points of the test plan | all | all 190 (`c_forward_stalled` from the context memory's own testbench) | `make coverage` |
 | Mutants caught | 30, at most two waived | 26 killed, M15 and M26 proved equivalent, M07 waived, M28 survives (see below) | `make mutants` |
-| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +118.0 ps by the layout estimate, +78.0 ps by ideal clock; 157,638 cells, 31,065 um2 | `make synth` |
-| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 10 of 10 units met; worst setup +113.0 ps (`akb_cabac_bin`, WC), worst hold +15.6 ps (`akb_ingress`, BC); 0 DRC, 0 unrouted | `make pnr` |
+| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +143.0 ps by the layout estimate; -141.6 ps by ideal clock (missed, see below); 156,803 cells, 31,087 um2 | `make synth` |
+| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 10 of 10 units met (`akb_ingress`, `akb_hdr_writer` and `akb_assembler` laid out again for release 1.1); worst setup +96.6 ps (`akb_assembler`, WC), worst hold +15.3 ps (`akb_ingress`, BC); 0 DRC, 0 unrouted | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 10 of 10 proved | `make pnr` |
-| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `mix_420_8bit` and `cabac_mix_420_8bit` match the model; every control output known | `make gate` |
+| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `mix_420_8bit` and `cabac_mix_420_8bit` match the model on the release 1.1 netlist; every control output known (139 checks) | `make gate` |
 | Arithmetic coder's output bits equal to a one-bin coder's | proved | unbounded (1-induction) | `make formal` |
 
 ## Known issues
@@ -140,11 +143,14 @@ Figures from `make test` (seed 1) unless another target is named.
 - The realignment half of the emulation-prevention proof (`formal/ep`, task
   `align`) is bounded at depth 9, because a 1-induction fails without
   invariants on the realignment buffer.
-- The ideal-clock slack of the full design holds because synthesis aims at
-  95% of the period (`tools/synth.tcl`). Without that aim, a build of nearly
-  the same RTL missed by 58 ps on the arithmetic coder's range loop while the
-  layout estimate met the clock. Those slacks move by up to about 100 ps
-  between builds.
+- Synthesis of the full design misses the clock by 141.6 ps by ideal clock
+  (`make synth`), on the assembler's path from the byte count of an output
+  beat into the statistics record, while the layout estimate of the same run
+  meets it by 143.0 ps and the routed `akb_assembler` meets it by 96.6 ps at
+  the slow corner on that path. The release 1.0 RTL showed -82.9 ps by ideal
+  clock on this machine (on the header writer's Exp-Golomb coder) where its
+  README gave +78.0 ps, so these ideal-clock slacks move by 100 ps or more
+  between builds and runs. The path was not changed in the RTL.
 - The layout is unit by unit, so the paths between units and the top level's
   own logic (result router, reset synchronizer) are not laid out, and the port
   delays stand in for them. The 50 ps clock uncertainty also applies to hold,
@@ -169,13 +175,13 @@ picture from a bit budget and a model of the coded picture buffer (CPB),
 corrects the QP inside the picture from the bits that come back, and gives
 every macroblock its QP from its activity and a region-of-interest offset. Its
 only tie to the encoder is the statistics record format of the encoder's
-`stat_axis`, which it takes as its feedback input. Top `akb_rc`, file list
-`rtl/akb_rc.f`.
+`stat_axis`, which it takes as its feedback input. This is release 1.0
+(`VERSION` register 0x00010000). Top `akb_rc`, file list `rtl/akb_rc.f`.
 
 ```
  req_axis --> request unit --plan--> context engine (config, model) --> rpt_axis
   sqp_axis <--|     |  in-flight queue      ^  completion jobs
-                    v        |              |
+                    v        |              |   ^ snapshot of the picture in flight
  act_axis --> basic-unit control --> AQ --> mbqp_axis
                   ^ snapshots    |  issue sums
  stat_axis -----> feedback unit <-+
@@ -189,13 +195,17 @@ only tie to the encoder is the statistics record format of the encoder's
 - Picture plans in the log2 domain in fixed point: target from the rate and
   the CPB, macroblock share of the target, change limit, CPB bounds and QP
   range in that order; one model per picture type, with I and B following
-  the P model.
-- Basic-unit correction from atomic snapshots of the returned bits, and
-  per-macroblock QP from activity and ROI.
+  the P model, and the request's picture activity moving the model.
+- The CPB seen as it is: a plan counts its stream's picture still in flight
+  at a projection from the records already returned, not at its target.
+- Basic-unit correction from atomic snapshots of the returned bits, with a
+  CPB guard that solves for the QP keeping the picture under its upper bound,
+  at every basic unit and at least every 32 macroblocks (a row) with basic
+  units off; per-macroblock QP from activity and ROI.
 - Delayed and lost feedback: every decision reports the record position and
   configuration generation it used, so a reference model replays it; lost,
-  aborted and stray records are retired by a fixed rule, and ABANDON and
-  FLUSH_ALL retire what is left.
+  aborted, rejected and stray records are retired by a fixed rule, and
+  ABANDON and FLUSH_ALL retire what is left.
 - APB4 registers with an indirect per-stream configuration window, commands,
   sticky errors with the first error, an interrupt and counters
   (`sw/akb_rc_regs.h`).
@@ -206,8 +216,8 @@ only tie to the encoder is the statistics record format of the encoder's
 | --- | --- |
 | `doc/rc_interface.rst` | Ports, records, registers, the rate model in fixed point, errors, reset, targets |
 | `doc/rc_design.rst` | Units, queues, stream tables and their arbiters, ordering rules, timing plan |
-| `doc/design_review.rst` | Review findings of the plan and the faults found later (section Akebia-RC) |
-| `dv/rc/README.rst` | Testbench, reference model, tests and how the rate figures are measured |
+| `doc/design_review.rst` | Review findings of the plan, of the CPB protection change and the faults found later (section Akebia-RC) |
+| `dv/rc/README.rst` | Testbench, reference model, test plan and cover points, and how the rate figures are measured |
 | `dv/sys/README.rst` | System testbench of Akebia-RC driving Akebia-EC |
 
 ### Checks
@@ -217,10 +227,11 @@ slang at the default size, `rc_full`, and with one stream, `rc_one`), `elab`,
 `test` (the top-level tests `rc/NAME`, every output beat compared with the
 bit-exact C reference model, and the model's self-test), `formal` (the
 in-flight queue and the feedback unit's accounting), `coverage` (line and
-branch coverage of `rtl/rc` over the same tests under Verilator,
-`coverage/rc`) and `mutants` (the Akebia-RC rows of the table). Outside CI,
-`make synth-rc` synthesizes the block, `make gate` also runs its netlist, and
-`make rc-rate` runs the model alone for 600 pictures a stream.
+branch coverage of `rtl/rc` and the test plan's cover points over the same
+tests under Verilator, `coverage/rc`) and `mutants` (the block's 30 rows of
+the table). Outside CI, `make synth-rc` synthesizes the block, `make pnr`
+lays it out whole at 16 streams and unit by unit, `make gate` also runs its
+netlist, and `make rc-rate` runs the model alone for 600 pictures a stream.
 
 ### System test with Akebia-EC
 
@@ -242,93 +253,90 @@ rate tests on seeds 1 to 3.
 ### Measured results
 
 Figures from `make test` (seed 1) unless another target is named. The rate
-figures come from the scenario cases `rc_cbr_rate`, `rc_vbr_rate` and
-`rc_cqp_exact` (four streams of 330 small pictures each, GOPs of 15 to 30,
-a scene cut in one picture of fifty), from `make rc-rate`, which runs the
+figures come from the scenario cases `rc_cbr_rate`, `rc_vbr_rate`,
+`rc_cqp_exact` and `rc_cut_activity` (four streams of 330 pictures of 8 to 32
+macroblocks each, GOPs of 15 to 30, a scene cut in one picture of fifty, and
+in `rc_cut_activity` one in thirty of three times the content, which the
+macroblock and picture activity follow), from `make rc-rate`, which runs the
 reference model alone on `rc_rate` (eight streams of 600 pictures), and from
 the system tests through Akebia-EC (`sys_rate_cavlc` and `sys_rate_cabac`: a
 CBR, a VBR and a constant-QP stream of 330 pictures of 4x3 to 6x4
-macroblocks each, GOPs of 15 to 30, a scene cut every four seconds on
-average, one P or B slice in twenty with every macroblock skipped). The
-CBR streams of the system tests run at a mean QP near 40 and the VBR streams
-near 24 to 28.
+macroblocks each, calibrated to run at QP 16 to 34, GOPs of 15 to 30, a scene
+cut every four seconds on average, one P or B slice in twenty with every
+macroblock skipped). A scenario's pictures and content depend only on its
+case and seed, not on the timing of the traffic, so the simulator and
+Verilator see the same streams.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
 | Macroblock QPs inside a basic unit | one per cycle | no gap | `rc/target_flow`, `rc/target_latency` |
-| Basic-unit decision | at most 16 cycles | 14 cycles at most | `rc/target_latency` |
-| Slice QP after its request beat, engine idle | at most 128 cycles | 41 cycles | `rc/target_latency` |
+| Basic-unit decision, CPB guard included | at most 16 cycles | 14 cycles at most | `rc/target_latency` |
+| Slice QP after its request beat, engine idle | at most 128 cycles | 49 cycles | `rc/target_latency` |
 | Back-to-back slices of 64 macroblocks or more, not held by the two-picture rule | no gap | no gap | `rc/target_flow` |
 | Statistics records, pictures of 64 macroblocks or more | no stall | no stall | `rc/target_flow` |
 | COMMIT, INIT and READ | at most 16 cycles | 6 cycles at most | every `rc/` test |
-| CBR long-run rate | within 3% | 0.3% to 1.0% (0.6% and 1.7% in `make rc-rate`) | `rc/cbr_rate`, `make rc-rate` |
-| CBR one-second windows | within 15% | 18.1% to 32.6% (16.8% and 20.2% in `make rc-rate`), missed | `rc/cbr_rate`, `make rc-rate` |
-| CBR underflow, and overflow once stuffing is added | none | two underflows on one stream, missed; no overflow (in `make rc-rate` none on seed 1, four and two on seeds 2 and 3) | `rc/cbr_rate`, `make rc-rate` |
-| VBR long-run rate | within 5% | 1.5% to 3.6% (0.7% to 4.0% in `make rc-rate`) | `rc/vbr_rate`, `make rc-rate` |
+| CBR long-run rate | within 3% | 0.2% to 0.8% (`rc/cbr_rate`), 0.2% to 1.2% (`rc/cut_activity`) | `rc/cbr_rate`, `rc/cut_activity` |
+| CBR one-second windows | within 15% | 8.9% to 20.4% in `rc/cbr_rate` (three of four streams missed), 9.7% to 19.2% in `rc/cut_activity` (two of four missed); in `make rc-rate`, 11 of 13 CBR streams missed on seeds 1 to 3, up to 45.8% | `rc/cbr_rate`, `rc/cut_activity`, `make rc-rate` |
+| CBR underflow, and overflow once stuffing is added | none | none in `rc/cbr_rate`, `rc/cut_activity` and `rc/guard_cut`; in `make rc-rate`, two underflows on one stream of seed 1 (missed), none on seeds 2 and 3 | `rc/cbr_rate`, `rc/cut_activity`, `rc/guard_cut`, `make rc-rate` |
+| CPB guard on an unforeseen cut of three times the content, 1920x1080 I picture, basic units off, CPB at 30% | no underflow | no underflow, the guard decided 600 QP beats | `rc/guard_cut` |
+| VBR long-run rate | within 5% | 0.7% to 2.2% (Verilator 0.7% to 2.2%); at most 2.7% in `make rc-rate` on seeds 1 to 3 | `rc/vbr_rate`, `make rc-rate` |
 | VBR underflow at the peak rate | none | none | `rc/vbr_rate`, `make rc-rate` |
 | Constant QP | exact QPs | exact on every stream | `rc/cqp_exact` |
-| Through Akebia-EC: CBR long-run rate | within 3% | 0.4% (CAVLC), 0.7% (CABAC); 0.1% to 0.7% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
-| Through Akebia-EC: CBR one-second windows | within 15% | 13.7% (CAVLC), 13.4% (CABAC); 7.8% to 13.7% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: CBR long-run rate | within 3% | 0.44% (CAVLC), 0.87% (CABAC); 0.15% to 0.87% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: CBR one-second windows | within 15% | 12.0% (CAVLC), 11.9% (CABAC); 7.4% to 12.0% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: CBR underflow, and overflow once stuffing is added, from the NAL bytes | none | none, and every reported CPB and stuffing equal to the one from the NAL bytes | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
-| Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 1.1% (CAVLC), 1.2% (CABAC); 0.2% to 1.5% on seeds 1 to 3; no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 1.36% (CAVLC), 1.88% (CABAC); 0.23% to 5.57% on seeds 1 to 3 (one miss); no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
-| Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests, with a rejected descriptor and an aborted slice in `sys/errors` | `sys/NAME`, `ffmpeg/sys_NAME` |
-| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +145.0 ps by the layout estimate, +17.5 ps by ideal clock; 71,106 cells, 30,461 um2 | `make synth-rc` |
-| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +42.4 ps (`akb_rc_fb`, WC), worst hold +11.9 ps (`akb_rc_bu`, BC); 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr` |
-| Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved | `make pnr` |
-| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary and command timing as in RTL; every control output known in and after reset | `make gate` |
+| Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
+| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +86.0 ps by the layout estimate; -47.5 ps by ideal clock (missed, see below); 76,660 cells, 31,507 um2 | `make synth-rc` |
+@@LAYOUT@@
+| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks) | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
-| Feedback accounting: every record counted once, job order, done counts | proved | unbounded with 2 and 4 slices in flight | `make formal` |
-| Line and branch coverage of `rtl/rc` | 90% | 98.8% of lines, 96.6% of branches | `make coverage` |
-| Mutants | 12, each caught | 10 killed, M34 proved equivalent, M36 waived | `make mutants` |
+| Feedback accounting: every record counted once, job order, done counts, a rejected record closing its picture as aborted | proved | unbounded with 2 and 4 slices in flight | `make formal` |
+| Line and branch coverage of `rtl/rc` | 90% | @@COV@@ | `make coverage` |
+| Cover points of the test plan | all | @@COVPTS@@ | `make coverage` |
+| Mutants | 30, at most two waived | 26 killed, M34 and M52 proved equivalent, M36 and M54 waived | `make mutants` |
 
 ### Known issues
 
-- In the engine's own rate cases the one-second windows of CBR streams miss
-  the 15% target (18.1% to 32.6% in `rc/cbr_rate`, 16.8% and 20.2% in
-  `make rc-rate`, up to 41.2% on its seeds 2 and 3), and CBR streams
-  underflow their CPB (twice on one stream of `rc/cbr_rate`, four and two
-  times on one stream each of `make rc-rate` seeds 2 and 3), while the
-  long-run rates hold within 1.7%. These cases cut the scene in one picture
-  of fifty with basic units off, and the worst windows and the underflows
-  follow cuts on I pictures, which a picture plan cannot see coming. Two
-  changes of the specified algorithm were made against the window miss
-  (rows RL4 and RL5 of the review table), which took the worst window of the
-  model alone from 28.8% to 20.2% on seed 1, and the miss stands. Through
-  Akebia-EC, with a cut every four seconds on average, every CBR window
-  holds within 13.7% on seeds 1 to 3.
-- The rate figures of the short RTL runs move by several points when the
-  timing of the traffic changes. The basic-unit decision took one cycle more
-  after the last synthesis fix, which moved the worst window of
-  `rc/cbr_rate` from 23.1% to 32.6% and brought its underflows, and moved the
-  worst VBR stream of `rc/vbr_rate` from 5.3% (a miss) to 3.6%.
-- Akebia-RC is laid out unit by unit like the encoder (`make pnr`,
-  `syn/README.rst`), so the paths between its units and the top level's own
-  logic (reset synchronizer, idle flag and the five short queues) are not laid
-  out, and the port delays stand in for the neighbours. The routed netlists
-  are not simulated.
-- The coverage of `rtl/rc` leaves out the runs of `rc/cbr_rate` and
-  `rc/vbr_rate`, which end on their rate targets under Verilator before
-  their coverage is written. No line is excluded. `rc/vbr_rate` passes in the
-  simulator on seed 1 (3.6% at most), but under Verilator, whose random
-  gaps and backpressure differ, its stream s3 runs 8.1% over its rate.
+- One-second windows of CBR streams miss the 15% target in the engine's own
+  rate cases: three of four streams of `rc/cbr_rate` (20.4%, 16.7%, 15.7%),
+  two of four of `rc/cut_activity` (16.6%, 19.2%), and most CBR streams of
+  `make rc-rate` (up to 31.4%, 23.4% and 45.8% on seeds 1 to 3), while every
+  long-run rate holds within 1.2%. The worst windows follow scene cuts of 1.5
+  to 3 times the content in pictures of 8 to 32 macroblocks: the first
+  pictures after a cut come in 50% to 130% over while the QP climbs by the
+  change limit, and the plans then aim 15% to 20% under the rate to refill
+  the CPB, which brings windows under the target in turn. Two changes of the
+  algorithm were made against these misses (the projection of the picture in
+  flight with the CPB guard, then the guard on the returned records' rate
+  with its target limited by the upper bound, rows RC1 to RC7 of the review
+  table), which removed every underflow of `rc/cbr_rate` and
+  `rc/cut_activity`, and the window miss stands. Through Akebia-EC every CBR
+  window holds within 12.0% on seeds 1 to 3.
+- `make rc-rate` seed 1 underflows twice on stream s7, on I pictures 18 and
+  35 of 180 macroblocks after scene cuts (87,102 and 63,130 bits against
+  targets of 31,041 and 28,464). That case returns a slice's records only
+  after its last QP, so every guard start of these pictures was decided with
+  none of their records back, and the next plan saw none of picture 18's
+  records and all of picture 35's only after the CPB had underflowed.
+- Through Akebia-EC, the VBR stream of `sys-rate/rate_cabac` seed 3 runs
+  5.57% over its rate (`make sys-long`), because its I pictures come in at
+  1.69 times their target. The model alone gives 4.69% on the same case.
+- Synthesis of the block misses the clock by 47.5 ps by ideal clock
+  (`make synth-rc`) on the completion step's CPB update, while the layout
+  estimate meets it by 86.0 ps@@RCSYNTHNOTE@@.
+- A picture in flight when its stream changes from CQP to CBR counts at
+  about its extra bits in the next plan, and a picture with no record back
+  counts up to 2.4% under its share through the LOG2 and EXP2 tables (rows
+  RC8 and RC9 of the review table). An aborted slice's bits leave the
+  projection of its picture although its bytes are charged (row RC4).
 - Under Verilator, which starts every flop at zero, the block's assertions
   are switched off until the testbench's first reset, because the
   synchronized reset has no falling edge before it.
-- The engine matches statistics records by stream and macroblock address
-  alone, because the encoder's records carry no slice identity. When the
-  encoder rejects the descriptor of a picture's only slice and the next slice
-  in request order is the first of the stream's next picture, the lost slice
-  takes that picture's records and the next picture is retired as lost in
-  its place (row RL7 of the review table). The system test places its
-  rejected descriptors where this cannot happen.
-- The CBR streams of the system rate tests run at a mean QP near 40, above
-  the range where the content model's bits halve every 6 QP (P and B
-  macroblocks fall 1.2 to 1.4 times per 6 QP there), because each stream's
-  rate is calibrated on its first 24 pictures and the content then moves.
 - The system testbench runs only at the blocks' default parameters and has
-  no Verilator build, so it adds nothing to the coverage figures. Its
-  testbench reuses the two block testbenches' classes by import, and its
-  scenario shares the configuration and rate figure code of the engine's own
-  scenario (`dv/rc/env/akb_rc_figures.c`).
+  no Verilator build, so it adds nothing to the coverage figures.
+- Mutant M54 (the reset value of the snapshot's arrival flag) is waived, not
+  proved: every decision clears the flag before reading it, and a proof
+  needs a miter of the whole basic-unit unit.
 - Only seed 1 of each test runs in CI.
