@@ -307,13 +307,16 @@ Verilator see the same streams.
   to 3 times the content in pictures of 8 to 32 macroblocks: the first
   pictures after a cut come in 50% to 130% over while the QP climbs by the
   change limit, and the plans then aim 15% to 20% under the rate to refill
-  the CPB, which brings windows under the target in turn. Two changes of the
-  algorithm were made against these misses (the projection of the picture in
-  flight with the CPB guard, then the guard on the returned records' rate
-  with its target limited by the upper bound, rows RC1 to RC7 of the review
-  table), which removed every underflow of `rc/cbr_rate` and
-  `rc/cut_activity`, and the window miss stands. Through Akebia-EC every CBR
-  window holds within 12.0% on seeds 1 to 3.
+  the CPB, which brings windows under the target in turn. The change limit
+  holds the QP back after a cut until the CPB bound takes over, and these
+  pictures are smaller than one guard interval. The projection of the picture
+  in flight and the CPB guard, with the refinements of their review (rows RC1
+  to RC7 of the review table), removed every underflow of `rc/cbr_rate` and
+  `rc/cut_activity`. The scenario was then made independent of the traffic's
+  timing and its activity made to follow the cuts of `rc/cut_activity`, and
+  the figures were taken again: the window miss stands, and these are its
+  best figures. Through Akebia-EC every CBR window holds within 12.0% on
+  seeds 1 to 3.
 - `make rc-rate` seed 1 underflows twice on stream s7, on I pictures 18 and
   35 of 180 macroblocks after scene cuts (87,102 and 63,130 bits against
   targets of 31,041 and 28,464). That case returns a slice's records only
