@@ -307,9 +307,9 @@ Verilator see the same streams.
   to 3 times the content in pictures of 8 to 32 macroblocks: the first
   pictures after a cut come in 50% to 130% over while the QP climbs by the
   change limit, and the plans then aim 15% to 20% under the rate to refill
-  the CPB, which brings windows under the target in turn. The change limit
-  holds the QP back after a cut until the CPB bound takes over, and these
-  pictures are smaller than one guard interval. The projection of the picture
+  the CPB, which brings windows under the target in turn. Most of these
+  pictures are smaller than one guard interval, so the guard cannot act
+  inside them. The projection of the picture
   in flight and the CPB guard, with the refinements of their review (rows RC1
   to RC7 of the review table), removed every underflow of `rc/cbr_rate` and
   `rc/cut_activity`. The scenario was then made independent of the traffic's
