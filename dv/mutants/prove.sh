@@ -60,7 +60,7 @@ fi
 # The other modules of the block go in unchanged, so that a module with
 # instances elaborates. PROVE_PARAMS_ID in prove_params.txt can shrink its
 # tables for the proof.
-others=$(grep -v -e '^[+-]' -e '_pkg\.sv$' "$filelist" | grep -v "/$top\.sv\$" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
+others=$(grep -v -e '^[+-]' -e '_pkg\.sv$' "$filelist" | grep -v -E "(^|/)$top\.sv\$" | sed "s#^#$root/rtl/#" | tr '\n' ' ')
 others="$others $(sed "s#^#$root/rtl/prim/#" "$root/rtl/prim/models.f" | tr '\n' ' ')"
 params=$(awk -v id="$id" '$1 == id { $1 = ""; print }' "$here/prove_params.txt" 2> /dev/null)
 
