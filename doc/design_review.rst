@@ -419,7 +419,9 @@ in the specification.
        its bytes are charged; no fix, because an aborted slice is an
        encoder error and the completion puts the CPB right one picture
        later.
-     - ``rc/lost_slices``, ``rc/errors``
+     - ``rc/lost_slices`` and ``rc/lost_run`` replay every plan against
+       the model; no cover point shows that a plan met a picture in flight
+       with a lost slice
    * - RC5
      - ABANDON of a picture in flight: abandoned entries retire without a
        record, so two plans at the same position could see different
@@ -428,7 +430,8 @@ in the specification.
      - A plan starts only when no abandoned entry waits at the head of the
        in-flight queue, and an abandoned picture counts at its target once
        a slice of it is retired.
-     - ``rc/abandon_flush``, ``rc/cmd_early``
+     - ``rc/abandon_flush`` and ``rc/cmd_early`` replay every plan against
+       the model; no cover point shows a plan held by an abandoned head
    * - RC6
      - A basic unit of 4,080 macroblocks in a 120-wide picture: the guard
        ran only at the basic-unit start and the picture ended 300,000 bits
@@ -463,7 +466,7 @@ in the specification.
      - low
      - The error table names the guard. The slice response is unchanged,
        since every QP beat of the basic unit carries ``guard_unmet``.
-     - ``rc/cpb_empty``
+     - ``rc/errors`` (cover point ``c_bu_guard_unmet``)
 
 The review also found readings that a model writer and a designer could take
 two ways, now settled in the specification: a decision uses its plan's mode,
