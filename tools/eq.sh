@@ -49,6 +49,27 @@ grep -E '^(x|undriven|full_case|parallel_case|latch|stop)\b' in/findings.txt || 
 cp "$netlist" in/net.v
 cp -r "$stages" in/stages
 
+# The stages instantiate the macros without defining them, and eqcheck drops
+# a ladder that it cannot read ("ladder left out") and then searches without
+# it, so every stage gets the black boxes of the reference appended.
+for stage in in/stages/*.v; do
+  cat in/ref.v.boxes >> "$stage"
+done
+
+# A top with a reset in EQ_RESET_<top> (NAME=LEVEL) is proved from that reset
+# on, held for EQ_RESET_CYCLES clock cycles. Registers that the reset leaves
+# alone may then hold any value that serves, as they may at power-up in the
+# proofs without a reset.
+reset_var=EQ_RESET_$top
+reset=${!reset_var:-}
+reset_keys=""
+if [[ -n $reset ]]; then
+  [[ $reset == *=[01] ]] || { verdict "fail (reset '$reset' is not NAME=0 or NAME=1)"; exit 1; }
+  reset_keys="reset: {${reset%=*}: ${reset##*=}}
+reset_cycles: ${EQ_RESET_CYCLES:-4}
+unset_registers: chosen_after_reset"
+fi
+
 lib_list=$(for lib in $libs; do printf "'%s', " "$(realpath "$lib")"; done)
 cat > job.yaml <<JOB
 input_paths:
@@ -67,6 +88,7 @@ threads: $threads
 report_json: report.json
 log_file: eq.log
 JOB
+[[ -z $reset_keys ]] || echo "$reset_keys" >> job.yaml
 
 status=0
 nice eqcheck --config job.yaml > run.log 2>&1 || status=$?

@@ -12,3 +12,10 @@ export ROUTER_EXE
 # wall-clock budget of each equivalence proof, in seconds
 EQ_BUDGET_S ?= 3600
 export EQ_BUDGET_S
+
+# The whole Akebia-RC is proved from its reset. Its synthesis drops registers
+# that stay constant or equal from reset on across the unit borders, and from
+# an arbitrary power-up state the proof found no relation for them.
+EQ_RESET_akb_rc ?= rst_ni=0
+EQ_RESET_CYCLES ?= 4
+export EQ_RESET_akb_rc EQ_RESET_CYCLES
