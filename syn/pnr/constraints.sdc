@@ -34,6 +34,14 @@ set_output_delay -min $output_delay_min -clock clk_i {*}$reference_args [all_out
 # its recovery and removal checks are real. Only the synchronizer's own input
 # is a false path, and it lies outside every unit.
 
+# A whole block holds the synchronizer (u_rst_sync) itself. There rst_ni only
+# reaches the asynchronous clear of its two flops, which re-time the release,
+# so no path from the port is timed. The cells are looked up from the clock
+# tree on, because the reset pins are not timed before.
+if {[info exists ::port_reference] && [llength [get_cells -quiet u_rst_sync*]]} {
+  set_false_path -from [get_ports rst_ni]
+}
+
 # The reset is one unbuffered net until repair after global placement builds
 # its tree, so synthesis and placement time data pins only. The clock tree
 # hook lifts this exception again.

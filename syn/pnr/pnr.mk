@@ -24,12 +24,24 @@ PNR_PARAMS_akb_rc_aq := NUM_STREAMS=256
 PNR_TOP_rc_sums_queue := akb_fifo
 PNR_PARAMS_rc_sums_queue := WIDTH=78 DEPTH=32
 
+# Akebia-RC whole, so that the paths between its units and the top level's
+# queues are laid out as well. 129 streams is the least size at which every
+# stream table that is a macro at 256 is still one, because the RAM wrapper
+# builds arrays of up to 4,096 bits from flops and the model's newest-picture
+# table (u_newest_table) holds 32 bits a stream. The block is larger than one
+# unit, so it has a cell limit of its own.
+PNR_BLOCK_UNITS := akb_rc_top
+PNR_TOP_akb_rc_top := akb_rc
+PNR_PARAMS_akb_rc_top := NUM_STREAMS=129 SLICES_IN_FLIGHT=32
+PNR_CELL_LIMIT_akb_rc_top := 80000
+
 # PNR_UNITS can name a subset, such as $(PNR_RC_UNITS) alone.
-PNR_UNITS ?= $(PNR_EC_UNITS) $(PNR_RC_UNITS)
+PNR_UNITS ?= $(PNR_EC_UNITS) $(PNR_RC_UNITS) $(PNR_BLOCK_UNITS)
 
 pnr_top = $(or $(PNR_TOP_$1),$1)
-pnr_block = $(if $(filter $1,$(PNR_RC_UNITS)),Akebia-RC,Akebia-EC)
-pnr_list = $(if $(filter $1,$(PNR_RC_UNITS)),$(RC_F),$(RTL_F))
+pnr_rc = $(filter $1,$(PNR_RC_UNITS) $(PNR_BLOCK_UNITS))
+pnr_block = $(if $(pnr_rc),Akebia-RC,Akebia-EC)
+pnr_list = $(if $(pnr_rc),$(RC_F),$(RTL_F))
 
 # cores for each layout, and layouts at once
 PNR_CORES ?= 2
@@ -52,6 +64,6 @@ pnr-report:
 $(PNR_BUILD)/%/verdict: FORCE
 	@test -n "$(PNR_CMD)" || { echo "make pnr: PNR_CMD is not set (tools/pnr.mk)"; false; }
 	@mkdir -p $(PNR_BUILD)
-	PNR_CORES=$(PNR_CORES) $(PNR_CMD) $(PNR_BUILD)/$* $(call pnr_top,$*) $(call pnr_list,$*) $(MODELS_F) \
+	PNR_CORES=$(PNR_CORES) $(if $(PNR_CELL_LIMIT_$*),PNR_CELL_LIMIT=$(PNR_CELL_LIMIT_$*)) $(PNR_CMD) $(PNR_BUILD)/$* $(call pnr_top,$*) $(call pnr_list,$*) $(MODELS_F) \
 	  $(PNR_DIR)/constraints.sdc $(PNR_DIR)/config.mk $(addprefix -G ,$(PNR_PARAMS_$*)) \
 	  > $(PNR_BUILD)/$*.log 2>&1; status=$$?; tail -3 $(PNR_BUILD)/$*.log; exit $$status

@@ -13,6 +13,7 @@ FIGURES = ["cells", "area", "unrouted_nets"] + [
 ]
 
 PATHS = [f"{check}_path_{corner}" for corner in CORNERS for check in ("setup", "hold")]
+CROSSINGS = [f"{check}_cross_{corner}" for corner in CORNERS for check in ("setup", "hold")]
 
 
 class ReportError(Exception):
@@ -73,11 +74,18 @@ def unit_figures(unit_dir, unit, top):
         raise ReportError(f"{unit}: 6_unit.rpt is missing")
     figures = {}
     paths = {}
+    crossings = {}
     for line in path.read_text().splitlines():
         words = line.split()
-        if len(words) == 5 and re.fullmatch(r"(setup|hold)_path_\w+", words[0]):
+        # worst paths, and those between the instances of a whole block's top level
+        kind = re.fullmatch(r"(setup|hold)_(path|cross)_\w+", words[0]) if words else None
+        if kind and kind.group(2) == "cross" and words[1:] == ["none"]:
+            crossings[words[0]] = None
+            continue
+        if kind and len(words) == 5:
+            target = paths if kind.group(2) == "path" else crossings
             try:
-                paths[words[0]] = (float(words[1]), int(words[2]), words[3], words[4])
+                target[words[0]] = (float(words[1]), int(words[2]), words[3], words[4])
             except ValueError:
                 raise ReportError(f"{unit}: 6_unit.rpt: cannot read '{line}'")
             continue
@@ -97,6 +105,9 @@ def unit_figures(unit_dir, unit, top):
         if name not in paths:
             raise ReportError(f"{unit}: 6_unit.rpt has no {name}")
     figures["paths"] = paths
+    if crossings and set(crossings) != set(CROSSINGS):
+        raise ReportError(f"{unit}: 6_unit.rpt gives only some of the paths between instances")
+    figures["crossings"] = crossings
 
     # The router writes its violations to the DRC report, which stays empty
     # when there are none.
@@ -211,6 +222,21 @@ def main():
             check, _, corner = name.split("_")
             path_rows.append([unit, f"{check} {corner}", f"{slack:+.1f}", str(levels), start, end])
     print_table(["Unit", "Check", "Slack", "Levels", "Start", "End"], path_rows)
+
+    # worst paths between the units and queues of a block laid out whole
+    cross_rows = []
+    for block, unit, figures in reported:
+        for name, path in figures["crossings"].items():
+            check, _, corner = name.split("_")
+            if path is None:
+                cross_rows.append([unit, f"{check} {corner}", "-", "-", "none found", "-"])
+                continue
+            slack, levels, start, end = path
+            cross_rows.append([unit, f"{check} {corner}", f"{slack:+.1f}", str(levels), start, end])
+    if cross_rows:
+        print()
+        print("Between instances of the top level")
+        print_table(["Unit", "Check", "Slack", "Levels", "Start", "End"], cross_rows)
 
     for error in errors:
         print(f"error: {error}", file=sys.stderr)

@@ -32,14 +32,9 @@ foreach net [$block getNets] {
   }
 }
 
-# Worst path of one check at one corner as "slack levels start end". Levels
-# count the cells after the launching register or input port, buffers
-# included.
-proc worst_path {delay corner} {
-  set path_end [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
-  if {$path_end eq ""} {
-    error "no $delay path at corner $corner"
-  }
+# One path as "slack levels start end". Levels count the cells after the
+# launching register or input port, buffers included.
+proc path_figures {path_end} {
   set start [get_property $path_end startpoint]
   set end [get_property $path_end endpoint]
 
@@ -62,6 +57,38 @@ proc worst_path {delay corner} {
     [get_full_name $start] [get_full_name $end]]
 }
 
+# worst path of one check at one corner
+proc worst_path {delay corner} {
+  set path_end [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
+  if {$path_end eq ""} {
+    error "no $delay path at corner $corner"
+  }
+  return [path_figures $path_end]
+}
+
+# instance of the top level that holds a pin, empty for a port
+proc top_instance {pin} {
+  if {[sta::Pin_is_top_level_port $pin]} {
+    return ""
+  }
+  regexp {^[^./]+} [get_full_name $pin] name
+  return $name
+}
+
+# Worst path from one instance of the top level to another, among the worst
+# paths of the check, or "none" if none of them crosses.
+proc worst_crossing {delay corner} {
+  foreach path_end [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack \
+                      -group_path_count 20000 -endpoint_path_count 10] {
+    set from [top_instance [get_property $path_end startpoint]]
+    set to [top_instance [get_property $path_end endpoint]]
+    if {$from ne "" && $to ne "" && $from ne $to} {
+      return [path_figures $path_end]
+    }
+  }
+  return none
+}
+
 set report [open [file join $::env(REPORTS_DIR) 6_unit.rpt] w]
 puts $report "design $::env(DESIGN_NAME)"
 puts $report "cells $cells"
@@ -73,6 +100,15 @@ foreach corner $::env(CORNERS) {
   puts $report [format "hold_tns_%s %.1f" $corner [total_negative_slack -min -corner $corner]]
   puts $report "setup_path_$corner [worst_path max $corner]"
   puts $report "hold_path_$corner [worst_path min $corner]"
+}
+
+# A whole block (one that holds the reset synchronizer) also gets the worst
+# paths between its units and the queues of its top level.
+if {[llength [get_cells -quiet u_rst_sync*]]} {
+  foreach corner $::env(CORNERS) {
+    puts $report "setup_cross_$corner [worst_crossing max $corner]"
+    puts $report "hold_cross_$corner [worst_crossing min $corner]"
+  }
 }
 puts $report "unrouted_nets $unrouted"
 close $report
