@@ -110,8 +110,8 @@ Figures from `make test` (seed 1) unless another target is named.
 | CABAC bins per cycle over the six random CABAC mixes | at least 1.8 | 1.982 to 1.987 | `tb/target_cabac_mix_*` |
 | CABAC bins per cycle over the random regression streams, seeds 1 to 10 | at least 1.8 | 1.985 (60 target runs) | `make regress` |
 | First bin of a CABAC slice after its descriptor, coder idle | 80 cycles | 47 cycles (worst slice), 65 over seeds 1 to 10 | `tb/target_first_bin` |
-| Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.3% of branches | `make coverage` |
-| Cover points of the test plan | all | all 190 (`c_forward_stalled` from the context memory's own testbench) | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.5% of branches | `make coverage` |
+| Cover points of the test plan | all | all 191 (`c_forward_stalled` from the context memory's own testbench) | `make coverage` |
 | Mutants caught | 30, at most two waived | 26 killed, M15 and M26 proved equivalent, M07 waived, M28 survives (see below) | `make mutants` |
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +143.0 ps by the layout estimate; -141.6 ps by ideal clock (missed, see below); 156,803 cells, 31,087 um2 | `make synth` |
 | Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 10 of 10 units met (`akb_ingress`, `akb_hdr_writer` and `akb_assembler` laid out again for release 1.1); worst setup +96.6 ps (`akb_assembler`, WC), worst hold +15.3 ps (`akb_ingress`, BC); 0 DRC, 0 unrouted | `make pnr` |
@@ -289,12 +289,15 @@ Verilator see the same streams.
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +86.0 ps by the layout estimate; -47.5 ps by ideal clock (missed, see below); 76,660 cells, 31,507 um2 | `make synth-rc` |
-@@LAYOUT@@
+| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +137.5 ps (WC), worst hold +9.5 ps (BC), worst path between units +194.2 ps; 69,209 cells synthesized, 101,088 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
+| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): no answer from any power-up state, nor from reset after 50 minutes | `make pnr PNR_UNITS=akb_rc_top` |
+| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +49.4 ps (`akb_rc_fb`, WC), worst hold +11.8 ps (`akb_rc_bu`, BC); 0 DRC, 0 unrouted | `make pnr` |
+| Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved | `make pnr` |
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks) | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts, a rejected record closing its picture as aborted | proved | unbounded with 2 and 4 slices in flight | `make formal` |
-| Line and branch coverage of `rtl/rc` | 90% | @@COV@@ | `make coverage` |
-| Cover points of the test plan | all | @@COVPTS@@ | `make coverage` |
+| Line and branch coverage of `rtl/rc` | 90% | 98.4% of lines, 96.9% of branches | `make coverage` |
+| Cover points of the test plan | all | all 73: the 30 cover properties of the test plan and the 43 bins of its three cover groups (`dv/rc/README.rst`) | `make coverage` |
 | Mutants | 30, at most two waived | 26 killed, M34 and M52 proved equivalent, M36 and M54 waived | `make mutants` |
 
 ### Known issues
@@ -328,7 +331,16 @@ Verilator see the same streams.
   1.69 times their target. The model alone gives 4.69% on the same case.
 - Synthesis of the block misses the clock by 47.5 ps by ideal clock
   (`make synth-rc`) on the completion step's CPB update, while the layout
-  estimate meets it by 86.0 ps@@RCSYNTHNOTE@@.
+  estimate meets it by 86.0 ps, and the whole block's layout and every
+  unit's meet it at the slow corner.
+- The routed netlist of the whole block (`akb_rc_top`, 129 streams) is not
+  proved equal to its RTL, so that entry fails `make pnr`. The equivalence
+  checker found no relation between the registers of the whole block from
+  any power-up state, and from reset it had no answer after 50 minutes. Each
+  unit's routed netlist is proved, and the whole block's layout figures
+  stand, but the netlist they describe still needs a passing proof. The
+  routed netlists are not simulated, and the flow's sign-off DRC, LVS,
+  antenna, IR drop and power checks are not judged.
 - A picture in flight when its stream changes from CQP to CBR counts at
   about its extra bits in the next plan, and a picture with no record back
   counts up to 2.4% under its share through the LOG2 and EXP2 tables (rows
