@@ -923,7 +923,7 @@ throughout.
      - Every task of the three proofs
    * - ``coverage``
      - pass
-     - 99.3% of lines, 98.3% of branches, all 190 cover points, with every
+     - 99.3% of lines, 98.5% of branches, all 191 cover points, with every
        top-level run and unit testbench under Verilator
    * - ``mutants``
      - pass but one (listed)
