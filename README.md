@@ -105,8 +105,8 @@ Figures from `make test` (seed 1) unless another target is named.
 | --- | --- | --- | --- |
 | CAVLC worst-case 4:2:0 macroblock, escapes at `level_prefix` 15 | 240 cycles | 224.1 cycles (224.1 on each of seeds 1 to 10) | `tb/target_worst_main` |
 | CAVLC worst-case 4:2:0 macroblock, High-profile escapes near the 16-bit limit | 240 cycles | 267.5 cycles (missed, see below) | `tb/target_worst_high` |
-| Header-only macroblock (B_Direct_16x16, cbp 0), in runs after the queues fill | 2 cycles | 1.88 cycles, no spacing above 2 | `tb/target_header_mb` |
-| Skipped macroblock, in runs after the queues fill | 2 cycles | 1.00 cycle | `tb/target_skip_run` |
+| Header-only macroblock (B_Direct_16x16, cbp 0) in CAVLC slices, in runs after the queues fill | 2 cycles in CAVLC | 1.88 cycles, no spacing above 2 | `tb/target_header_mb` |
+| Skipped macroblock, in runs after the queues fill | 2 cycles | 1.00 cycle in CAVLC slices with `CTRL.STAT_EN` clear (CABAC slices and the statistics sideband are not measured) | `tb/target_skip_run` |
 | CABAC bins per cycle over the six random CABAC mixes | at least 1.8 | 1.982 to 1.987 | `tb/target_cabac_mix_*` |
 | CABAC bins per cycle over the random regression streams, seeds 1 to 10 | at least 1.8 | 1.985 (60 target runs) | `make regress` |
 | First bin of a CABAC slice after its descriptor, coder idle | 80 cycles | 47 cycles (worst slice), 65 over seeds 1 to 10 | `tb/target_first_bin` |
