@@ -334,8 +334,12 @@ it sends; the block cannot check them.
    * - ``[95:64]``
      - delta_pic_order_cnt[1], signed
 
-Fields whose presence flag or slice type makes them absent from the slice
-header are ignored. The num_ref_idx fields always hold the active counts; they
+A field that the slice header does not carry, because of a flag, the slice
+type or another field, is ignored and not checked against its legal values.
+For example, ``slice_alpha_c0_offset_div2`` is ignored when
+``disable_deblocking_filter_idc`` is 1, and ``pic_order_cnt_lsb`` and
+``log2_max_pic_order_cnt_lsb_minus4`` are ignored when ``pic_order_cnt_type``
+is 1 or 2. The num_ref_idx fields always hold the active counts; they
 are written to the header only when ``num_ref_idx_active_override_flag`` is
 set.
 
@@ -423,15 +427,17 @@ skipped macroblock is a record of its own (one header beat).
      - as for list 0
 
 Header fields that the macroblock's type does not use are ignored, so they may
-hold anything; the reserved bits ``[255:147]`` must be zero.
+hold anything. The reserved bits ``[255:147]`` must be zero, except in a skip
+beat, where they are ignored with the other fields.
 
 Motion beats follow only for inter macroblocks other than B_Direct_16x16: two
-beats for list 0 when any partition predicts from list 0, then two beats for
-list 1 when any partition predicts from list 1. A pair of beats holds sixteen
-motion vector differences indexed by ``luma4x4BlkIdx``; entry ``n`` is in beat
-``n / 8`` of the pair, bits ``[32*(n%8)+31 : 32*(n%8)]``, with the horizontal
-component in the low 16 bits and the vertical component in the high 16 bits,
-both signed. The entry coded for a partition or sub-macroblock partition is
+beats for list 0 when any partition or sub-macroblock other than B_Direct_8x8
+predicts from list 0, then two beats for list 1 when any partition or
+sub-macroblock other than B_Direct_8x8 predicts from list 1. A pair of beats
+holds sixteen motion vector differences indexed by ``luma4x4BlkIdx``; entry
+``n`` is in beat ``n / 8`` of the pair, bits ``[32*(n%8)+31 : 32*(n%8)]``,
+with the horizontal component in the low 16 bits and the vertical component
+in the high 16 bits, both signed. The entry coded for a partition or sub-macroblock partition is
 the one at its first 4x4 block (for example blocks 0 and 8 for 16x8, and 4i to
 4i+3 for an 8x8 sub-macroblock of 4x4 partitions). Other entries, and
 sub-macroblocks of type B_Direct_8x8, are ignored.
@@ -507,7 +513,7 @@ codes are:
      - A descriptor field outside its legal values, or a reserved bit set
    * - 5
      - ENTRY
-     - An illegal field-list entry
+     - An illegal field-list entry, or a nonzero unused entry of the last beat
    * - 6
      - MB_ADDR
      - A macroblock beyond the last of the picture
@@ -518,9 +524,10 @@ codes are:
    * - 8
      - MB_FIELD
      - A ``transform_size_8x8_flag`` of 1 where the syntax cannot carry it,
-       CodedBlockPatternChroma of 3 or nonzero in 4:0:0, a used ``ref_idx``
-       above the active count, ``mb_qp_delta`` out of range where it is coded,
-       or a reserved header bit set
+       CodedBlockPatternChroma of 3 or nonzero in 4:0:0, a ``ref_idx`` at or
+       above the active count where ``ref_idx`` is coded (with one active
+       reference the field is ignored), ``mb_qp_delta`` out of range where it
+       is coded, or a reserved header bit set
    * - 9
      - LEVEL
      - A nonzero level where the format requires zero (position 0 of an AC
@@ -575,15 +582,20 @@ What is output for an erroneous record:
 * A field-list entry error keeps the good entries before it in the packet;
   a FRAMING error on an entry beat keeps none of that beat's entries.
 * When the ingress has already discarded to ``tlast`` because of a KIND error,
-  a descriptor that arrived in that discarded stretch is lost with it.
+  a descriptor that arrived in that discarded stretch is lost with it. A
+  parameter set whose last beat lacks ``tlast`` is discarded up to the next
+  ``tlast`` in the same way, and a descriptor in that stretch is lost and gets
+  no record.
 
 Every error sets its sticky bit, is counted in ``CNT_ERRORS`` and, when it is
 the first since the sticky register was last all zero, is captured in
 ``ERR_FIRST`` and ``ERR_FIRST_MB``. The macroblock address captured is that of
 the macroblock being checked (or expected), ``first_mb_in_slice`` for errors in
-a descriptor's tail, and 0 for parameter sets and fixed descriptor beats. The
-stream tag captured is the slice's or parameter set's, or bits ``[11:4]`` of
-the offending beat for an error in a record's first beat.
+a descriptor's tail, and 0 for parameter sets, fixed descriptor beats and a
+bad first beat outside a slice. The stream tag captured is the slice's or
+parameter set's, or bits ``[11:4]`` of the offending beat for an error in the
+first beat of a record outside a slice. A beat inside a slice that should
+open a macroblock record takes the slice's tag.
 
 Errors are captured in the order in which they are found, and that is not
 always record order. The ingress finds its errors in record order as the
@@ -692,8 +704,9 @@ Statistics sideband
 
 When ``CTRL.STAT_EN`` is set, the assembler sends one record for every
 macroblock and one for every slice on ``stat_axis``, in the order of the
-output. A full sideband stalls the block; no record is dropped. When the
-enable is clear no record is made.
+output. A full sideband stalls the block, and no record is dropped. When the
+enable is clear no record is made. A change of ``STAT_EN`` takes effect at the
+start of a packet, so a slice sends every record or none.
 
 .. list-table:: Macroblock record
    :header-rows: 1
@@ -739,17 +752,19 @@ bits, plus its ``end_of_slice_flag``; ``cabac_alignment_one_bit`` and the
      - aborted
    * - ``[11]``
      - rejected
-   * - ``[15:12]``
-     - zero
-   * - ``[39:16]``
+   * - ``[43:12]``
      - bytes of the packet, start code and emulation-prevention bytes included
-   * - ``[57:40]``
+   * - ``[61:44]``
      - macroblocks sent with a macroblock record
-   * - ``[63:58]``
+   * - ``[63:62]``
      - zero
 
-An aborted slice sends no further macroblock record after the abort; its slice
-record follows the packet's last byte.
+The byte count is 32 bits wide and holds the largest slice that the subset
+allows.
+
+An aborted slice sends no further macroblock record after the abort, and its
+slice record follows the packet's last byte. The skipped macroblocks just
+before the erroneous one still send their records, with 0 bits.
 
 Every slice descriptor that the ingress takes gets one slice record, a
 rejected one included, so a rate controller can pair records with the slices
@@ -759,7 +774,8 @@ DESC_FIELD or FRAMING error) makes no packet. Its slice record has
 stream tag of the descriptor (bits ``[11:4]`` of its first beat), and it
 leaves in output order: after every record of the slices before it and
 before any record of the slices after it. A descriptor lost in a stretch
-discarded after a KIND error was never taken and gets no record.
+discarded after a KIND error, or after a parameter set whose last beat lacks
+``tlast``, was never taken and gets no record.
 
 Registers
 ---------
@@ -770,7 +786,8 @@ byte addresses of 32-bit registers. An access to an address that is not in the
 table, or not a multiple of four, completes with ``pslverr_o`` and has no
 effect. ``pprot_i`` is ignored. A write updates only the bytes whose
 ``pstrb_i`` bit is set; a write with ``pstrb_i`` zero changes nothing. A write
-to a read-only register is ignored without an error.
+to a read-only register is ignored without an error. Bits that the table gives
+no field read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -787,7 +804,7 @@ to a read-only register is ignored without an error.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010100
+     - 0x00010101 (release 1.1.1)
    * - 0x008
      - BUILD
      - RO
@@ -806,7 +823,8 @@ to a read-only register is ignored without an error.
      - STATUS
      - RO
      - ``[0]`` IDLE: no record in flight and every queue empty. ``[1]``
-       IN_RECORD: the ingress is inside a record
+       IN_RECORD: the ingress is inside a record or still holds one of its
+       beats, which can be long after the record's ``tlast`` was taken
    * - 0x01C
      - ERR_STICKY
      - W1C
@@ -839,7 +857,8 @@ to a read-only register is ignored without an error.
    * - 0x04C
      - CNT_BINS
      - RC
-     - CABAC bins entering the context memory
+     - every bin of a CABAC slice (regular, bypass and terminate) entering
+       the context memory
    * - 0x050
      - CNT_BYTES
      - RC
@@ -910,6 +929,8 @@ Requests that meet
    * - A read of a counter in the cycle it counts
      - The value before the event. A transfer counter returns the value
        without the transfers of the read's cycle and of the cycle before
+   * - A read of STATUS in the cycle a beat is taken on ``s_axis``
+     - The status before that beat
    * - A descriptor while the previous slice drains
      - Accepted when one of the two slice contexts is free, otherwise
        ``s_axis_tready_o`` stays low until a context frees; output order is

@@ -26,7 +26,7 @@
 
 /* Fixed values */
 #define AKB_EC_ID_VALUE       0x414B4543u
-#define AKB_EC_VERSION_VALUE  0x00010100u
+#define AKB_EC_VERSION_VALUE  0x00010101u
 
 /* BUILD */
 #define AKB_EC_BUILD_CABAC          (1u << 0)
