@@ -271,9 +271,9 @@ static void stat_slice(akb_model *m, int aborted, int bytes, int min_bytes)
     uint64_t record = 2;
     record |= (uint64_t)(m->desc.tag & 0xff) << 2;
     record |= (uint64_t)(aborted & 1) << 10;
-    record |= (uint64_t)(bytes & 0xffffff) << 16;
-    record |= (uint64_t)(m->mbs_sent & 0x3ffff) << 40;
-    push_stat(m, record, (uint32_t)min_bytes & 0xffffff);
+    record |= (uint64_t)(uint32_t)bytes << 12;
+    record |= (uint64_t)(m->mbs_sent & 0x3ffff) << 44;
+    push_stat(m, record, (uint32_t)min_bytes);
 }
 
 /* A descriptor rejected in its fixed beats still gets its slice record, so

@@ -821,7 +821,7 @@ static void abort_prefix_case(uint32_t seed, int bad)
     check(memcmp(akb_model_nal_data(model), good, (size_t)akb_model_nal_len(model)) == 0,
           "aborted packet is a prefix of the good one");
     check(records == bad, "records for every macroblock before the bad one");
-    check(((slice_record >> 16) & 0xffffff) == (uint64_t)akb_model_nal_len(model) && ((slice_record >> 10) & 1),
+    check(((slice_record >> 12) & 0xffffffff) == (uint64_t)akb_model_nal_len(model) && ((slice_record >> 10) & 1),
           "aborted slice record");
     drain(0);
 }
@@ -941,8 +941,10 @@ static void error_cases(void)
     check(akb_model_err_sticky(model) == 1u << AKB_ERR_DESC_FIELD, "nal_unit_type 2 rejected");
     check(akb_model_nal_ready(model) == 2, "rejected descriptor makes no packet");
     check(akb_model_stat_ready(model) == 15, "six macroblock records and a slice record each side");
-    for (int i = 0; i < 7; i++)
+    for (int i = 0; i < 6; i++)
         next_stat();
+    uint64_t expected = 2 | (uint64_t)9 << 2 | (uint64_t)akb_model_nal_len(model) << 12 | (uint64_t)6 << 44;
+    check(next_stat() == expected, "slice record with its packet's bytes and six macroblocks");
     check(next_stat() == rejected_record(10), "rejected record in output order");
     check(((next_stat() >> 10) & 3) == 0, "next slice's records after the rejected one");
     drain(0);
