@@ -290,9 +290,9 @@ The input takes the records of the Akebia-EC statistics sideband as they are.
    * - [11]
      - rejected: the encoder rejected the slice's descriptor, and bytes and
        macroblocks are zero
-   * - [39:16]
+   * - [43:12]
      - bytes of the packet, start code and emulation-prevention bytes included
-   * - [57:40]
+   * - [61:44]
      - macroblocks sent with a macroblock record
 
 A record of kind 0 or 3 is stray (see the feedback rules).
@@ -417,7 +417,9 @@ The feedback unit takes one record per cycle and pairs it with the in-flight
 queue. The queue's oldest entry is the head.
 
 - An entry marked abandoned (by ABANDON or FLUSH_ALL) is retired as lost as
-  soon as it is the head, without waiting for a record.
+  soon as it is the head, without waiting for a record. Records that fit no
+  entry can still be dropped before an abandoned head retires, and its job's
+  position counts them.
 - A macroblock record fits an entry when the streams are equal and
   ``first_mb <= address < first_mb + slice_mbs``. A slice record fits an
   entry when the streams are equal. An abandoned entry and a synthetic entry
@@ -447,10 +449,12 @@ queue. The queue's oldest entry is the head.
 
 Effects of a record, including every retirement and completion job it
 causes, are complete together, so a snapshot or a plan sees all of them or
-none. The feedback unit stalls ``stat_axis`` only while it retires entries
-as lost, while the completion-job queue is full, while a last slice's issue
-sums have not arrived, and for table access when a picture has fewer than 64
-macroblocks.
+none. A retirement by ABANDON or FLUSH_ALL takes no record, so it keeps the
+position of the records before it. A plan or a snapshot sees it if it starts
+after the retirement. The feedback unit stalls ``stat_axis`` only while it
+retires entries as lost, while the completion-job queue is full, while a last
+slice's issue sums have not arrived, and for table access when a picture has
+fewer than 64 macroblocks.
 
 Rate model
 ----------
@@ -659,16 +663,18 @@ is unmet: it sets ERR BOUND_UNMET with the stream, and the basic unit's QP
 beats carry ``guard_unmet``. ``Umb`` is signed, so a plan whose upper bound
 was already below zero sends every later decision of the picture to ``hi``.
 The beats of an error slice and of a CQP picture carry ``guard`` and
-``guard_unmet`` clear. A decision takes at most 16 cycles.
+``guard_unmet`` clear. The beats of an error slice carry ``position`` 0 and
+``bu_start`` on the first beat only. A decision takes at most 16 cycles.
 
 For example, take a CBR I picture of 8,160 macroblocks (1920x1080, 120 a row)
 with basic units off, ``Tmb`` and ``Tbu`` of 400,000 bits at ``qb`` 30 with
-``LP = LOG2(400000) = 4761``, ``alpha`` 256 and ``Umb`` of 900,000 bits,
+``LP = LOG2(400000) = 4762``, ``alpha`` 256 and ``Umb`` of 900,000 bits,
 whose content is three times what the model expects (147 bits a macroblock),
 and let the records come back 600 macroblocks behind the QPs. The guard
-starts of rows 1 to 5 see no record, so ``le = 4761 - LOG2(8160) = 1434``,
-``gproj`` is ``EXP2(4761) = 395,616`` and nothing changes. At row 6 the
-records of 120 macroblocks hold 17,647 bits, ``le`` becomes
+starts of rows 1 to 5 see no record, so
+``le = 4762 - LOG2(8160) = 4762 - 3325 = 1437``, ``gproj`` is
+``EXP2(4762) = 395,616`` and nothing changes. At row 6 the records of 120
+macroblocks hold 17,647 bits, ``le`` becomes
 ``LOG2(17647) - LOG2(120) = 1838``, ``lg0 = 1838 + LOG2(8040) = 5157``, and
 ``gproj = 17647 + EXP2(5157)`` is about 1,174,000. ``room`` is 882,353 with
 ``LOG2(room) = 5054``, so ``q = max(30 + DIVC(618, 256), 31) = 33``.
@@ -829,7 +835,7 @@ effect; a write updates only the bytes whose ``pstrb_i`` bit is set;
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001 (release 1.0.1)
    * - 0x008
      - CTRL
      - RW
@@ -899,10 +905,16 @@ effect; a write updates only the bytes whose ``pstrb_i`` bit is set;
      - Stuffing bits, summed
 
 Counters are 32 bits and wrap. A write sets a counter's value (strobed bytes
-only), so a test can start one near its wrap; an event in the same cycle
-counts after the write. Events are registered before they count, so a counter
-shows an event one cycle after it happens at the port. ERR_FIRST clears when
-a write leaves ERR all zero.
+only), so a test can start one near its wrap. CNT_REQUESTS, CNT_PICTURES
+and CNT_RECORDS count the handshakes on ``req_axis``, ``rpt_axis`` and
+``stat_axis``. Every event is registered before it counts, so a port event is
+counted in the cycle after it, and a read in the cycle of the event or in the
+next still returns the count without it. An event at the port in the cycle of
+a write's access phase or later counts after the write, and one in the cycle
+before is overwritten.
+
+ERR_FIRST clears when a write leaves ERR all zero. When a W1C write clears
+every set bit in the cycle a new error sets, ERR_FIRST takes the new error.
 
 Stream configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -1056,13 +1068,13 @@ waiting for the QP of a later slice (the integration rule above).
 Reset
 -----
 
-The block has one clock and one reset. ``rst_ni`` asserts at once and is
-released on the clock by the reset synchronizer. While the synchronized reset
-is asserted, every ``tready`` and ``tvalid`` output, ``pready_o`` and
-``irq_o`` are low, so no port accepts a transfer. Reset clears every control
-flop and every register to its reset value, empties every queue and forgets
-every stream: the stream tables keep their contents but are not read until a
-COMMIT writes them again. A statistics record or activity beat of a slice
+The block has one clock and one reset. ``rst_ni`` asserts at once, and the
+reset synchronizer releases the block two rising edges of ``clk_i`` after
+``rst_ni`` rises. While the synchronized reset is asserted, every ``tready``
+and ``tvalid`` output, ``pready_o`` and ``irq_o`` are low, so no port accepts
+a transfer. Reset clears every control flop and every register to its reset
+value, empties every queue and forgets every stream: the stream tables keep
+their contents but are not read until a COMMIT writes them again. A statistics record or activity beat of a slice
 dispatched before the reset is stray or belongs to the next slice after it,
 so the source must be reset with the block.
 

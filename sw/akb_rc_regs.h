@@ -25,7 +25,7 @@
 
 /* Fixed values */
 #define AKB_RC_ID_VALUE        0x414B5243u
-#define AKB_RC_VERSION_VALUE   0x00010000u
+#define AKB_RC_VERSION_VALUE   0x00010001u
 
 /* CTRL */
 #define AKB_RC_CTRL_ENABLE     (1u << 0)
