@@ -33,7 +33,7 @@ package akb_tb_pkg;
   localparam logic [11:0] RegFirstBinLast = 12'h064;
 
   localparam logic [31:0] IdValue      = 32'h414B_4543;
-  localparam logic [31:0] VersionValue = 32'h0001_0100;
+  localparam logic [31:0] VersionValue = 32'h0001_0101;
   localparam logic [31:0] StickyMask   = 32'h0000_3FFE;
 
   // Edges from the edge that takes a transfer to the edge that counts it
@@ -553,8 +553,8 @@ package akb_tb_pkg;
     int              packets_aborted;
     int              packets_cut;
     bit              stat_expected;
-    int              slice_len_queue[$];
-    int              stat_bytes_queue[$];
+    longint          slice_len_queue[$];
+    longint          stat_bytes_queue[$];
     int              stat_checked;
     int              stat_rejected;
     int              stream_handle[int];
@@ -603,8 +603,8 @@ package akb_tb_pkg;
 
     function void pair_slice_bytes();
       while (slice_len_queue.size() != 0 && stat_bytes_queue.size() != 0) begin
-        int packet_len = slice_len_queue.pop_front();
-        int record_bytes = stat_bytes_queue.pop_front();
+        longint packet_len = slice_len_queue.pop_front();
+        longint record_bytes = stat_bytes_queue.pop_front();
         if (packet_len != record_bytes)
           akb_report::fail($sformatf("slice statistics record says %0d bytes, its packet had %0d",
                                      record_bytes, packet_len));
@@ -948,14 +948,14 @@ package akb_tb_pkg;
                          record[47:28], record[48]);
       if (record[1:0] == 2'd2)
         return $sformatf("slice tag %0d aborted %0d rejected %0d bytes %0d macroblocks %0d", record[9:2], record[10],
-                         record[11], record[39:16], record[57:40]);
+                         record[11], record[43:12], record[61:44]);
       return "unknown kind";
     endfunction
 
     function void check(logic [63:0] actual);
       logic [63:0] expected;
       logic [63:0] mask = '1;
-      int min_bytes;
+      int unsigned min_bytes;
 
       expected = akb_model_dpi_stat_peek(board.model);
       min_bytes = akb_model_dpi_stat_min_bytes(board.model);
@@ -976,11 +976,11 @@ package akb_tb_pkg;
       // An aborted slice whose end is not fixed has a range of byte counts;
       // the exact count is matched against its packet instead.
       if (expected[1:0] == 2'd2 && !expected[11]) begin
-        mask[39:16] = '0;
-        if (actual[39:16] < min_bytes || actual[39:16] > expected[39:16])
+        mask[43:12] = '0;
+        if (actual[43:12] < min_bytes || actual[43:12] > expected[43:12])
           akb_report::fail($sformatf("statistics record %0d: slice bytes %0d outside %0d to %0d",
-                                     record_index, actual[39:16], min_bytes, expected[39:16]));
-        board.stat_bytes_queue.push_back(actual[39:16]);
+                                     record_index, actual[43:12], min_bytes, expected[43:12]));
+        board.stat_bytes_queue.push_back(actual[43:12]);
         board.pair_slice_bytes();
       end
       if ((actual & mask) != (expected & mask))
