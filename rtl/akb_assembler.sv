@@ -39,7 +39,8 @@ module akb_assembler
 
   `include "akb_assert.svh"
 
-  localparam int unsigned PacketBytesW = 24;
+  localparam int unsigned KeepCountW = $clog2(OutKeepW);
+  localparam int unsigned PacketBeatsW = StatBytesW - KeepCountW;
   localparam int unsigned InfoDepth = 4;
   localparam int unsigned ItemDepth = 2;
   localparam int unsigned BeatDepth = 2;
@@ -315,8 +316,12 @@ module akb_assembler
   logic hold;
   logic beat_fire;
   logic slice_record;
-  logic [PacketBytesW-1:0] packet_bytes_q;
-  logic [PacketBytesW-1:0] packet_bytes_sum;
+  logic [PacketBeatsW-1:0] full_beats_q;
+  logic [PacketBeatsW-1:0] full_beats_next_q;
+  logic [KeepCountW-1:0] last_bytes;
+  logic [StatBytesW-1:0] packet_bytes;
+  stat_slice_t slice_stat;
+  stat_slice_t reject_stat;
   logic slice_done_q;
   logic mb_done_q;
 
@@ -329,19 +334,47 @@ module akb_assembler
   assign m_axis_tlast_o = beat_valid && beat_out.last;
   assign m_axis_tuser_o = beat_out.user;
 
-  assign packet_bytes_sum = packet_bytes_q + PacketBytesW'($countones(beat_out.keep));
   assign info_pop = beat_fire && beat_out.last;
   assign slice_record = info_pop && info_head.stat;
 
+  // packet length
+  // We count whole beats and read the last beat's bytes off its keep, which
+  // keeps an adder out of the path from the beat queue into the record.
+  // Every beat before the last is full and the last keep runs from bit 0, so
+  // the edges of the keep give its count, and a full last beat takes the
+  // beat count one on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      packet_bytes_q <= '0;
-      slice_done_q   <= 1'b0;
-      mb_done_q      <= 1'b0;
-    end else begin
-      if (beat_fire) begin
-        packet_bytes_q <= beat_out.last ? '0 : packet_bytes_sum;
+      full_beats_q      <= '0;
+      full_beats_next_q <= PacketBeatsW'(1);
+    end else if (beat_fire) begin
+      if (beat_out.last) begin
+        full_beats_q      <= '0;
+        full_beats_next_q <= PacketBeatsW'(1);
+      end else begin
+        full_beats_q      <= full_beats_next_q;
+        full_beats_next_q <= full_beats_next_q + 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    last_bytes = '0;
+    for (int i = 0; i < OutKeepW - 1; i++) begin
+      if (beat_out.keep[i] && !beat_out.keep[i+1]) begin
+        last_bytes |= KeepCountW'(i + 1);
+      end
+    end
+  end
+
+  assign packet_bytes = beat_out.keep[OutKeepW-1] ? {full_beats_next_q, KeepCountW'(0)} :
+      {full_beats_q, last_bytes};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_done_q <= 1'b0;
+      mb_done_q    <= 1'b0;
+    end else begin
       slice_done_q <= info_pop && info_head.slice && !info_head.aborted;
       mb_done_q    <= mb_done;
     end
@@ -352,6 +385,21 @@ module akb_assembler
   assign mb_done_o = mb_done_q;
 
   // statistics sideband
+  always_comb begin
+    slice_stat           = '0;
+    slice_stat.kind      = STAT_SLICE;
+    slice_stat.tag       = info_head.tag;
+    slice_stat.aborted   = info_head.aborted;
+    slice_stat.bytes     = packet_bytes;
+    slice_stat.mbs       = info_head.mb_count;
+
+    // rejected, no bytes and no macroblocks
+    reject_stat          = '0;
+    reject_stat.kind     = STAT_SLICE;
+    reject_stat.tag      = reject_tag;
+    reject_stat.rejected = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_valid_q <= 1'b0;
@@ -362,19 +410,10 @@ module akb_assembler
       end
       if (slice_record) begin
         stat_valid_q <= 1'b1;
-        stat_data_q <= {
-          6'd0,
-          info_head.mb_count,
-          packet_bytes_sum,
-          5'd0,
-          info_head.aborted,
-          info_head.tag,
-          STAT_SLICE
-        };
+        stat_data_q  <= slice_stat;
       end else if (reject_record) begin
-        // rejected, no bytes and no macroblocks
         stat_valid_q <= 1'b1;
-        stat_data_q  <= {6'd0, 18'd0, 24'd0, 4'd0, 1'b1, 1'b0, reject_tag, STAT_SLICE};
+        stat_data_q  <= reject_stat;
       end else if (mb_record) begin
         stat_valid_q <= 1'b1;
         stat_data_q  <= {15'd0, mark_skip, mark_bits, mark_addr, tag, STAT_MB};
@@ -410,6 +449,11 @@ module akb_assembler
   `AKB_ASSERT(a_res_len, res_valid_i && res_i.kind == RES_BITS |-> res_i.len <= 7'd64, clk_i,
               rst_ni)
   `AKB_ASSERT(a_last_has_info, beat_valid && beat_out.last |-> info_valid, clk_i, rst_ni)
+  `AKB_ASSERT(a_beat_full, beat_valid && !beat_out.last |-> &beat_out.keep, clk_i, rst_ni)
+  `AKB_ASSERT(a_last_keep_first, beat_valid && beat_out.last |-> beat_out.keep[0], clk_i, rst_ni)
+  `AKB_ASSERT(a_last_keep_run,
+              beat_valid && beat_out.last |-> (beat_out.keep & (beat_out.keep + 1'b1)) == '0,
+              clk_i, rst_ni)
   `AKB_ASSERT(a_reject_not_discarded,
               discard_cmd_pop && cmd_i.kind == CMD_MB_MARK |-> !cmd_i.data[CmdMarkRejectBit],
               clk_i, rst_ni)

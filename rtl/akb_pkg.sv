@@ -476,6 +476,18 @@ package akb_pkg;
     STAT_SLICE = 2'd2
   } stat_kind_e;
 
+  localparam int unsigned StatBytesW = 32;
+
+  typedef struct packed {
+    logic [1:0]            zero;      // [63:62]
+    logic [MbAddrW-1:0]    mbs;       // [61:44]
+    logic [StatBytesW-1:0] bytes;     // [43:12]
+    logic                  rejected;  // [11]
+    logic                  aborted;   // [10]
+    logic [TagW-1:0]       tag;       // [9:2]
+    stat_kind_e            kind;      // [1:0]
+  } stat_slice_t;
+
   // ---------------------------------------------------------------------------
   // Register map (byte addresses)
   // ---------------------------------------------------------------------------
@@ -501,7 +513,7 @@ package akb_pkg;
   localparam logic [ApbAddrW-1:0] REG_FIRST_BIN_LAST = 12'h064;
 
   localparam logic [31:0] ID_VALUE = 32'h414B_4543;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0101;
 
   // ---------------------------------------------------------------------------
   // Macroblock type tables (Recommendation tables 7-11, 7-13, 7-14, 7-17, 7-18)
