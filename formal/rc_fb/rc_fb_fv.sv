@@ -113,7 +113,6 @@ module rc_fb_fv
   logic                        settled;
   logic [NUM_STREAMS-1:0][1:0] done_count;
   rc_err_event_t [1:0]         err;
-  logic                        ev_record;
   logic                        ev_lost;
   logic                        idle;
 
@@ -151,7 +150,6 @@ module rc_fb_fv
       .settled_o         (settled),
       .done_count_o      (done_count),
       .err_o             (err),
-      .ev_record_o       (ev_record),
       .ev_lost_o         (ev_lost),
       .idle_o            (idle)
   );

@@ -166,7 +166,6 @@ module akb_rc
   rc_err_event_t err_aq;
   rc_err_event_t [1:0] err_fb;
   logic ev_request;
-  logic ev_record;
   logic ev_lost;
   logic ev_underflow;
   logic ev_overflow;
@@ -230,7 +229,7 @@ module akb_rc
       .err_fb_i          (err_fb),
       .ev_request_i      (ev_request),
       .ev_picture_i      (rpt_axis_tvalid_o && rpt_axis_tready_i),
-      .ev_record_i       (ev_record),
+      .ev_record_i       (stat_axis_tvalid_i && stat_axis_tready_o),
       .ev_lost_i         (ev_lost),
       .ev_underflow_i    (ev_underflow),
       .ev_overflow_i     (ev_overflow),
@@ -464,7 +463,6 @@ module akb_rc
       .settled_o         (fb_settled),
       .done_count_o      (done_count),
       .err_o             (err_fb),
-      .ev_record_o       (ev_record),
       .ev_lost_o         (ev_lost),
       .idle_o            (idle_fb)
   );

@@ -60,7 +60,6 @@ module akb_rc_fb
 
     output logic          [NUM_STREAMS-1:0][1:0] done_count_o,
     output rc_err_event_t [            1:0]      err_o,
-    output logic                                 ev_record_o,
     output logic                                 ev_lost_o,
     output logic                                 idle_o
 );
@@ -207,7 +206,6 @@ module akb_rc_fb
   logic [NUM_STREAMS-1:0][1:0] done_count_q;
   rc_err_event_t [1:0] err_d;
   rc_err_event_t [1:0] err_q;
-  logic ev_record_q;
   logic ev_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,7 +334,7 @@ module akb_rc_fb
     if (retire_lost) begin
       sums_new.lost = 1'b1;
     end else begin
-      sums_new.bytes = add_sat(base.bytes, BitsW'(d_slice.bytes));
+      sums_new.bytes = add_sat(base.bytes, d_slice.bytes);
       if (slice_aborted) begin
         sums_new.aborted = 1'b1;
       end else begin
@@ -613,18 +611,15 @@ module akb_rc_fb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q       <= '0;
-      ev_record_q <= 1'b0;
-      ev_lost_q   <= 1'b0;
+      err_q     <= '0;
+      ev_lost_q <= 1'b0;
     end else begin
-      err_q       <= err_d;
-      ev_record_q <= record_done;
-      ev_lost_q   <= retire && retire_lost && !head.synthetic;
+      err_q     <= err_d;
+      ev_lost_q <= retire && retire_lost && !head.synthetic;
     end
   end
 
   assign err_o = err_q;
-  assign ev_record_o = ev_record_q;
   assign ev_lost_o = ev_lost_q;
   assign idle_o = in_empty && !d_valid_q && !comp_valid_q && !snap_read_q && !snap_add_q &&
       !snap_rvalid_q && !plan_read_q && !plan_add_q && !head_valid;

@@ -34,7 +34,7 @@ package akb_rc_pkg;
   localparam int unsigned ErrCodeW = 4;
   localparam int unsigned NumErr = 13;
   localparam int unsigned CfgWords = 12;
-  localparam int unsigned SliceBytesW = 24;
+  localparam int unsigned SliceBytesW = 32;
   localparam int unsigned MbBitsW = 20;
 
   typedef logic signed [QpW-1:0] qp_t;
@@ -48,7 +48,7 @@ package akb_rc_pkg;
 
   // ID and VERSION register values
   localparam logic [31:0] RcId = 32'h414B_5243;
-  localparam logic [31:0] RcVersion = 32'h0001_0000;
+  localparam logic [31:0] RcVersion = 32'h0001_0001;
 
   typedef enum logic [1:0] {
     PIC_I = 2'd0,
@@ -178,11 +178,11 @@ package akb_rc_pkg;
     logic            guard_unmet;  // [57]
     logic            guard;        // [56]
     logic [PosW-1:0] position;     // [55:24]
-    stream_t         stream;    // [23:16]
-    qp_t             bu_qp;     // [15:9]
-    logic            error;     // [8]
-    logic            bu_start;  // [7]
-    qp_t             qp;        // [6:0]
+    stream_t         stream;       // [23:16]
+    qp_t             bu_qp;        // [15:9]
+    logic            error;        // [8]
+    logic            bu_start;     // [7]
+    qp_t             qp;           // [6:0]
   } rc_mbqp_t;
 
   // stat_axis records of the encoder
@@ -199,14 +199,13 @@ package akb_rc_pkg;
   } rc_stat_mb_t;
 
   typedef struct packed {
-    logic [5:0]             zero_1;   // [63:58]
-    mb_count_t              mbs;      // [57:40]
-    logic [SliceBytesW-1:0] bytes;    // [39:16]
-    logic [3:0]             zero_0;    // [15:12]
+    logic [1:0]             zero;      // [63:62]
+    mb_count_t              mbs;       // [61:44]
+    logic [SliceBytesW-1:0] bytes;     // [43:12]
     logic                   rejected;  // [11]
     logic                   aborted;   // [10]
-    stream_t                stream;   // [9:2]
-    logic [1:0]             kind;     // [1:0]
+    stream_t                stream;    // [9:2]
+    logic [1:0]             kind;      // [1:0]
   } rc_stat_slice_t;
 
   // rpt_axis beat
