@@ -223,6 +223,22 @@ in output order. The discard after an abort stops at the aborted slice's own
 terminal command, so it never drops a reject mark. With statistics off the
 mark is dropped.
 
+Statistics records
+------------------
+
+The assembler writes a macroblock record at each mark and a slice record
+(``stat_slice_t``) when the last beat of the packet leaves. The slice record
+holds the length of the packet in bytes in 32 bits. We do not add up the
+``tkeep`` bits beat by beat, because an adder between the beat queue and the
+record made that path the slowest of the block. Instead the assembler counts
+whole beats and reads the bytes of the last beat off its ``tkeep``. This works
+because every beat before the last carries all eight bytes and the last
+beat's ``tkeep`` is contiguous from bit 0. A second counter runs one beat
+ahead and serves a full last beat, so the byte field is picked from two
+registers with no carry chain. A 21-byte packet, for example, leaves as two
+full beats and a last beat with ``tkeep`` 0x1F, and its record gives
+2 x 8 + 5 bytes. Assertions in the assembler check both ``tkeep`` rules.
+
 Neighbor store
 --------------
 
