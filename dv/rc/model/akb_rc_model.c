@@ -1713,8 +1713,8 @@ static void stat_one(const uint32_t *rec)
             }
         } else {
             int aborted = field(rec, 10, 1) || field(rec, 11, 1);
-            retire_head(aborted ? RETIRE_ABORTED : RETIRE_DONE, (uint32_t)field(rec, 16, 24),
-                        (uint32_t)field(rec, 40, 18), 1);
+            retire_head(aborted ? RETIRE_ABORTED : RETIRE_DONE, (uint32_t)field(rec, 12, 32),
+                        (uint32_t)field(rec, 44, 18), 1);
         }
     }
     retire_abandoned();

@@ -77,8 +77,8 @@ static void slice_record(unsigned bytes, unsigned mbs)
 {
     uint32_t words[2] = {0, 0};
     set(words, 0, 2, 2);
-    set(words, 16, 24, bytes);
-    set(words, 40, 18, mbs);
+    set(words, 12, 32, bytes);
+    set(words, 44, 18, mbs);
     rc_model_stat(words);
 }
 
@@ -301,6 +301,58 @@ static void coded_picture(const char *what, int type, int idr, int qp, unsigned 
     }
     expect(what, get(rpt, 14, 1), 1);
     expect(what, get(rpt, 192, 40), cpb);
+}
+
+/* Slice byte counts past 2^24, and a picture whose byte sum saturates */
+static void large_bytes(void)
+{
+    uint32_t cfg[12], sqp[4], mbqp[2], rpt[8];
+    int last = 0;
+
+    rc_model_reset(4, 8);
+    config(cfg, 0);
+    rc_model_commit(0, cfg);
+
+    /* Two slices of 0xC0000000 bytes. The sum saturates at 2^32 - 1, so
+       S = 8 * 4294967295 = 34359738360, which underflows the CPB, and
+       cpb = 200000 - S + 100000 = -34359438360, no stuffing. pic_bits
+       saturates too. */
+    request(0, 0, 1, 1, 0, 0, 2);
+    expect("saturated sqp", rc_model_next_sqp(sqp), 1);
+    request(0, 0, 1, 0, 1, 2, 2);
+    expect("saturated later sqp", rc_model_next_sqp(sqp), 1);
+    activity(2);
+    activity(2);
+    while (rc_model_next_mbqp(mbqp, &last))
+        ;
+    mb_record(0, 1000);
+    mb_record(1, 1000);
+    slice_record(0xC0000000u, 2);
+    mb_record(2, 1000);
+    mb_record(3, 1000);
+    slice_record(0xC0000000u, 2);
+    expect("saturated report", rc_model_next_rpt(rpt), 1);
+    expect("saturated pic_bits", get(rpt, 64, 32), 0xFFFFFFFFull);
+    expect("saturated mb_bits", get(rpt, 96, 32), 4000);
+    expect("saturated underflow", get(rpt, 13, 1), 1);
+    expect("saturated stuffing", get(rpt, 160, 32), 0);
+    expect("saturated cpb", get(rpt, 192, 40), (1ull << 40) - 34359438360ull);
+
+    /* One slice of 20,000,000 bytes, which a 24-bit field would wrap:
+       S = 160000000, cpb = -34359438360 - 160000000 + 100000 = -34519338360 */
+    request(0, 1, 0, 1, 1, 0, 4);
+    expect("large sqp", rc_model_next_sqp(sqp), 1);
+    activity(4);
+    while (rc_model_next_mbqp(mbqp, &last))
+        ;
+    for (unsigned mb = 0; mb < 4; mb++)
+        mb_record(mb, 1000);
+    slice_record(20000000u, 4);
+    expect("large report", rc_model_next_rpt(rpt), 1);
+    expect("large pic_bits", get(rpt, 64, 32), 160000000);
+    expect("large invalid", get(rpt, 11, 1), 0);
+    expect("large cpb", get(rpt, 192, 40), (1ull << 40) - 34519338360ull);
+    expect("large ERR", rc_model_err_bits(), 1u << 11);
 }
 
 static void follow_p(void)
@@ -900,6 +952,7 @@ int main(void)
     log_and_exp();
     rate_pictures();
     errors();
+    large_bytes();
     follow_p();
     projection_plan();
     projection_lost();
