@@ -95,8 +95,18 @@ typedef struct {
 static rc_key keys[MAX_KEYS];
 static int key_count;
 
+/* A key written sN.KEY applies to stream N alone, and wins over KEY while
+   the generator draws for that stream */
+static int key_stream = -1;
+
 static const char *case_value(const char *key)
 {
+    if (key_stream >= 0) {
+        char name[64];
+        snprintf(name, sizeof name, "s%d.%s", key_stream, key);
+        for (int i = 0; i < key_count; i++)
+            if (strcmp(keys[i].key, name) == 0) return keys[i].value;
+    }
     for (int i = 0; i < key_count; i++)
         if (strcmp(keys[i].key, key) == 0) return keys[i].value;
     return NULL;
@@ -286,6 +296,7 @@ typedef struct {
     int strays;
     uint64_t stray[3];
     int header_bytes, mbcount_error;
+    uint32_t packet_bytes;   /* a packet size that replaces the content model's, or 0 */
     int rec_index;
     uint32_t bit_sum;
     int mb_sent;
@@ -534,10 +545,19 @@ static void start_picture(rc_stream *st)
     st->slice_first = malloc(sizeof(int) * slices);
     st->slice_count = malloc(sizeof(int) * slices);
     {
-        int left = n;
+        int left = n, unit = case_int("slice_ends_on_unit", 0) ? st->cfg.bu_size : 0;
         for (int i = 0; i < slices; i++) {
             int share = i == slices - 1 ? left : rng_range(r, 1, left - (slices - 1 - i));
             if (i < slices - 1 && rng_pct(r, 50)) share = clampi(left / (slices - i), 1, left - (slices - 1 - i));
+
+            /* move the slice's last macroblock onto a unit start, so that its
+               last basic unit is one macroblock */
+            if (unit > 0 && i < slices - 1) {
+                int first = n - left, last = first + share - 1, most = n - (slices - i);
+                int up = (last + unit - 1) / unit * unit, down = last / unit * unit;
+                if (up <= most) share = up - first + 1;
+                else if (down >= first) share = down - first + 1;
+            }
             st->slice_first[i] = n - left;
             st->slice_count[i] = share;
             left -= share;
@@ -606,12 +626,12 @@ static void draw_encoder(rc_random *r, rc_slice *s)
     if (rng_permille(r, case_int("stray_rate", 0))) {
         s->strays = rng_range(r, 1, 2);
         for (int k = 0; k < s->strays; k++) {
-            uint64_t w = rng_next(r) & 0x03FFFFFFFFFFFFFFull;
+            uint64_t w = rng_next(r) & 0x3FFFFFFFFFFFFFFFull;
             switch (rng_range(r, 0, 3)) {
             case 0: w = (w & ~3ull); break;
             case 1: w = w | 3; break;
             case 2: w = (w & ~0x3FFull) | 1 | (uint64_t)STRAY_STREAM << 2; w &= 0x1FFFFFFFFFFFFull; break;
-            default: w = (w & ~0x3FFull) | 2 | (uint64_t)STRAY_STREAM << 2; w &= 0x03FFFFFFFFFFFFFFull; break;
+            default: w = (w & ~0x3FFull) | 2 | (uint64_t)STRAY_STREAM << 2; w &= 0x3FFFFFFFFFFFFFFFull; break;
             }
             s->stray[k] = w;
         }
@@ -654,6 +674,13 @@ static void push_slice_request(rc_stream *st)
     else if (rng_permille(r, case_int("mbcount_rate", 0))) s->loss = LOSS_MBCOUNT;
     else if (rng_permille(r, case_int("rejected_rate", 0))) s->loss = LOSS_REJECTED;
     draw_encoder(r, s);
+
+    /* packets of more than 2^24 bytes, and pictures whose byte sum
+       saturates */
+    if (st->pic_type == PIC_I && rng_pct(r, case_int("huge_bytes_pct", 0)))
+        s->packet_bytes = (uint32_t)case_draw(r, "huge_bytes", 16777217, 41943040);
+    if (st->pic_index - 1 == case_int("saturate_at", -1))
+        s->packet_bytes = 0x80000000u | (uint32_t)(rng_next(r) & 0x7FFFFFFF);
 
     st->slice_index++;
     if (st->slice_index == st->slices) st->open = 0;
@@ -770,6 +797,9 @@ static rc_stream *pick_stream(void)
     if (case_int("idle_between", 0))
         for (int i = 0; i < stream_count; i++)
             if (streams[i].open) return &streams[i];
+    if (case_value("stream_order") && strcmp(case_value("stream_order"), "sequential") == 0)
+        for (int i = 0; i < stream_count; i++)
+            if (streams[i].open || streams[i].pictures_left > 0) return &streams[i];
     if (last >= 0 && (streams[last].open || streams[last].pictures_left > 0) && rng_pct(r, case_int("burst_pct", 30)))
         return &streams[last];
     for (int i = 0; i < stream_count; i++)
@@ -785,7 +815,15 @@ static rc_stream *pick_stream(void)
     return NULL;
 }
 
+static void plan_stream_actions(void);
+
 static void plan_actions(void)
+{
+    plan_stream_actions();
+    key_stream = -1;
+}
+
+static void plan_stream_actions(void)
 {
     rc_random *r = &schedule_random;
     rc_stream *st;
@@ -826,6 +864,7 @@ static void plan_actions(void)
     /* from here on the stream's own draws */
     st = pick_stream();
     r = &st->random;
+    key_stream = st->id;
     if (!st->open) {
         if (!st->lossy && rng_permille(r, case_int("commit_rate", 0))) {
             rc_cfg c;
@@ -896,6 +935,7 @@ static void setup_streams(uint64_t seed_base)
         rc_random *r = &st->random;
         memset(st, 0, sizeof *st);
         rng_seed(r, seed_base, (uint64_t)i);
+        key_stream = i;
         st->id = i;
         st->in_use = 1;
         st->width = case_draw(r, "width", 1, 8);
@@ -918,6 +958,7 @@ static void setup_streams(uint64_t seed_base)
         draw_cfg(st, &st->cfg);
         st->first_cfg = st->cfg;
     }
+    key_stream = -1;
     uncommitted_stream = -1;
     disabled_stream = -1;
     if (case_has_word("errors", "REQ_DISABLED") || case_int("uncommitted", 0)) {
@@ -1161,9 +1202,10 @@ static uint64_t rejected_record(rc_slice *s)
 static uint64_t slice_record(rc_slice *s, int aborted, int mbs)
 {
     uint64_t bytes = (s->bit_sum + 7ull) / 8 + 4 + (uint64_t)s->header_bytes;
-    if (bytes > 0xFFFFFF) bytes = 0xFFFFFF;
-    return 2 | (uint64_t)(s->stream & 255) << 2 | (uint64_t)(aborted & 1) << 10 | bytes << 16 |
-           (uint64_t)(mbs & 0x3FFFF) << 40;
+    if (s->packet_bytes) bytes = s->packet_bytes;
+    if (bytes > 0xFFFFFFFFull) bytes = 0xFFFFFFFFull;
+    return 2 | (uint64_t)(s->stream & 255) << 2 | (uint64_t)(aborted & 1) << 10 | bytes << 12 |
+           (uint64_t)(mbs & 0x3FFFF) << 44;
 }
 
 /* records of the slice at the head, in encoder order; 0 when it has no more */
