@@ -46,6 +46,7 @@ $(call rc_add,plan_overshoot,rc_plan_overshoot,mix,+GAP_PCT=10 +BP_PCT=10)
 # picture shapes and QP ranges
 $(call rc_add,width_1,rc_width_1,mix,+GAP_PCT=20 +BP_PCT=20)
 $(call rc_add,pictures_4k,rc_4k,mix,+GAP_PCT=5 +BP_PCT=5)
+$(call rc_add,huge_bytes,rc_huge_bytes,mix,+GAP_PCT=5 +BP_PCT=5)
 $(call rc_add,bit_depth_10,rc_10bit,mix,+GAP_PCT=20 +BP_PCT=20)
 
 # errors, lost slices and commands
@@ -67,6 +68,11 @@ $(call rc_add,first_cycle,rc_mix,first_cycle,+GAP_PCT=0 +BP_PCT=0)
 # measured port targets, with no input gap and no backpressure
 $(call rc_add,target_flow,rc_target_flow,targets,)
 $(call rc_add,target_latency,rc_target_latency,targets,)
+$(call rc_add,target_unit_end,rc_target_unit_end,targets,)
+$(call rc_add,slice_end,rc_slice_end,slice_end,)
+
+# counters against their port events
+$(call rc_add,counter_timing,rc_counter_timing,counter_timing,)
 
 rc_case = $(RC_CASES)/$(RC_CASE_$1).case
 

@@ -99,6 +99,12 @@ package akb_rc_tb_pkg;
   localparam int RefusedOp6 = 12;
   localparam int RefusedOp7 = 13;
 
+  // A counter access in cycle H + offset of a port event in cycle H
+  typedef struct {
+    int offset;
+    bit write;
+  } rc_probe;
+
   // Run options from plusargs
   class rc_options;
     string       case_path = "";
@@ -407,15 +413,37 @@ package akb_rc_tb_pkg;
     rc_figure    sqp_latency;
     rc_figure    stat_stalls;
     rc_figure    cmd_time;
+    rc_figure    slice_gap_unit_first;
+    rc_figure    slice_gap_unit_later;
+    rc_figure    slice_gap_short_units;
+    rc_figure    slice_end_gap;
+    bit          every_slice_gap;
     longint      last_mbqp_cycle;
     bit          last_mbqp_tlast = 1;
+    bit          last_mbqp_bu_start;
     int          slice_mbs_queue[$];
     longint      slice_req_cycle[$];
     bit          slice_held_queue[$];
+    bit          slice_first_queue[$];
+    int          slice_unit_queue[$];
+    int          slice_stream_queue[$];
     bit          current_slice_held;
     int          pictures_open[256];
     int          current_slice_mbs;
     int          previous_slice_mbs;
+    int          current_slice_unit;
+    int          previous_slice_unit;
+    int          current_slice_stream;
+    int          previous_slice_stream;
+    longint      current_slice_start;
+    longint      previous_slice_start;
+
+    // edges of the last handshake of each counted port and of the last
+    // completed counter access
+    longint      request_edge;
+    longint      record_edge;
+    longint      report_edge;
+    longint      counter_edge;
     longint      request_cycle[$];
     bit          request_idle[$];
     longint      last_busy;
@@ -428,6 +456,10 @@ package akb_rc_tb_pkg;
       mbqp_gap = new("mbqp_gap_in_basic_unit_cycles", 0);
       bu_gap = new("basic_unit_decision_cycles", 16);
       slice_gap = new("slice_to_slice_gap_cycles", 0);
+      slice_gap_unit_first = new("slice_gap_after_one_mb_unit_first_cycles", 0);
+      slice_gap_unit_later = new("slice_gap_after_one_mb_unit_later_cycles", 0);
+      slice_gap_short_units = new("slice_gap_after_short_units_later_cycles", 0);
+      slice_end_gap = new("slice_end_gap_cycles", 0);
       sqp_latency = new("slice_qp_latency_cycles", 128);
       stat_stalls = new("stat_stall_cycles", 0);
       cmd_time = new("command_cycles", CmdLimit);
@@ -452,6 +484,9 @@ package akb_rc_tb_pkg;
       slice_mbs_queue.delete();
       slice_req_cycle.delete();
       slice_held_queue.delete();
+      slice_first_queue.delete();
+      slice_unit_queue.delete();
+      slice_stream_queue.delete();
       foreach (pictures_open[i]) pictures_open[i] = 0;
       request_cycle.delete();
       request_idle.delete();
@@ -545,6 +580,9 @@ package akb_rc_tb_pkg;
     function void apb_edge();
       int index;
       logic [31:0] value;
+      if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.paddr >= RegCounter0
+          && vif.paddr < RegCounter0 + 4 * NumCounters)
+        counter_edge = vif.cycle;
       if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pwrite === 1'b1 && vif.paddr == RegCmd && !cmd_active) begin
         cmd_active = 1;
         cmd_op = vif.pwdata[2:0];
@@ -602,6 +640,7 @@ package akb_rc_tb_pkg;
         rc_env_on_mbqp(mbqp, vif.mbqp_tlast, vif.cycle);
         mbqp_timing(mbqp[7]);
         last_mbqp_tlast = vif.mbqp_tlast;
+        last_mbqp_bu_start = mbqp[7];
         last_mbqp_cycle = vif.cycle;
       end
       if (vif.rpt_tvalid === 1'b1 && vif.rpt_tready === 1'b1) begin
@@ -610,37 +649,72 @@ package akb_rc_tb_pkg;
         last_output = vif.cycle;
         if (rc_model_check_rpt(rpt) != 0) model_failed("rpt", $sformatf("%064x", rpt));
         rc_env_on_report(rpt);
+        report_edge = vif.cycle;
         if (pictures_open[rpt[7:0]] > 0) pictures_open[rpt[7:0]]--;
       end
     endfunction
 
     // Gaps between QP beats. A slice boundary counts only when both slices
     // have 64 macroblocks or more, the second was requested well before the
-    // first ended, and the second did not wait for the two-picture rule.
+    // first ended, and the second did not wait for the two-picture rule. A
+    // later slice needs a basic-unit decision, which units under 16
+    // macroblocks before it may not give the time for, so its gap is then
+    // measured apart and not judged.
     function void mbqp_timing(bit bu_start);
       longint gap = vif.cycle - last_mbqp_cycle - 1;
       longint req_cycle = 0;
+      bit first = 0;
       if (last_mbqp_tlast) begin
         previous_slice_mbs = current_slice_mbs;
+        previous_slice_unit = current_slice_unit;
+        previous_slice_start = current_slice_start;
+        previous_slice_stream = current_slice_stream;
         current_slice_mbs = 0;
+        current_slice_unit = 0;
         current_slice_held = 0;
+        current_slice_start = vif.cycle;
         if (slice_mbs_queue.size() != 0) begin
           current_slice_mbs = slice_mbs_queue.pop_front();
           req_cycle = slice_req_cycle.pop_front();
           current_slice_held = slice_held_queue.pop_front();
+          first = slice_first_queue.pop_front();
+          current_slice_unit = slice_unit_queue.pop_front();
+          current_slice_stream = slice_stream_queue.pop_front();
         end
+        if (every_slice_gap && mbqp_beats > 1) slice_end_timing(gap, req_cycle);
         if (measure && mbqp_beats > 1 && previous_slice_mbs >= 64 && current_slice_mbs >= 64
             && req_cycle + 256 < last_mbqp_cycle) begin
           if (current_slice_held)
             $display("TB SLICE GAP excluded: slice at cycle %0d (gap %0d), its request at cycle %0d found two pictures of its stream in flight",
                      vif.cycle, gap, req_cycle);
-          else
+          else if (!first && previous_slice_unit > 0 && previous_slice_unit < 16)
+            slice_gap_short_units.add(gap, vif.cycle);
+          else begin
+            if (gap != 0)
+              $display("TB SLICE GAP %0d at cycle %0d: %s slice of stream %0d after stream %0d in units of %0d%s",
+                       gap, vif.cycle, first ? "first" : "later", current_slice_stream, previous_slice_stream,
+                       previous_slice_unit, last_mbqp_bu_start ? ", the last one of one macroblock" : "");
             slice_gap.add(gap, vif.cycle);
+            if (last_mbqp_bu_start && first) slice_gap_unit_first.add(gap, vif.cycle);
+            if (last_mbqp_bu_start && !first) slice_gap_unit_later.add(gap, vif.cycle);
+          end
         end
       end else if (measure) begin
         if (bu_start) bu_gap.add(gap, vif.cycle);
         else mbqp_gap.add(gap, vif.cycle);
       end
+    endfunction
+
+    // Every slice boundary, whatever the sizes. The case only holds when
+    // the later slice was taken before the first QP beat of the one before.
+    function void slice_end_timing(longint gap, longint req_cycle);
+      slice_end_gap.add(gap, vif.cycle);
+      if (gap != 0)
+        rc_log::fail($sformatf("slice at cycle %0d: first QP beat %0d cycles after the last beat of the slice before",
+                               vif.cycle, gap + 1));
+      if (req_cycle >= previous_slice_start)
+        rc_log::fail($sformatf("slice at cycle %0d was taken at cycle %0d, after the slice before began at cycle %0d",
+                               vif.cycle, req_cycle, previous_slice_start));
     endfunction
 
     function void input_edge();
@@ -658,6 +732,10 @@ package akb_rc_tb_pkg;
         slice_mbs_queue.push_back(req[99:82]);
         slice_req_cycle.push_back(vif.cycle);
         slice_held_queue.push_back(req[11] && pictures_open[req[7:0]] >= 2);
+        slice_first_queue.push_back(req[11]);
+        slice_unit_queue.push_back(stream_cfg[req[7:0]][31:16]);
+        slice_stream_queue.push_back(req[7:0]);
+        request_edge = vif.cycle;
         if (req[11]) pictures_open[req[7:0]]++;
       end
       if (vif.act_tvalid === 1'b1 && vif.act_tready === 1'b1) begin
@@ -668,6 +746,7 @@ package akb_rc_tb_pkg;
       if (vif.stat_tvalid === 1'b1 && vif.stat_tready === 1'b1) begin
         rec = vif.stat_tdata;
         records++;
+        record_edge = vif.cycle;
         rc_model_stat(rec);
         if (measure && stat_measure) stat_stalls.add(stall_count, vif.cycle);
         stall_count = 0;
@@ -707,6 +786,10 @@ package akb_rc_tb_pkg;
     bit          stat_have;
     bit          stat_pause;
     bit          stat_stray;
+    bit          stat_inject;
+    bit [63:0]   stat_inject_record;
+    bit          rpt_hold;
+    bit          rpt_pulse;
     bit          actions_running;
     int          gap_pct;
     int          bp_pct;
@@ -714,6 +797,9 @@ package akb_rc_tb_pkg;
     int          early_commands;
     int          early_waiting;
     int          closing_abandons;
+    rc_probe     request_probes[$];
+    rc_probe     report_probes[$];
+    int          probes_run;
 
     function new(virtual akb_rc_tb_if vif, int num_streams, int slices_in_flight);
       this.vif = vif;
@@ -799,8 +885,13 @@ package akb_rc_tb_pkg;
           stat_have = 0;
           stat_stray = 0;
         end
-        if (!stat_have && !stat_pause && $urandom_range(99) >= gap_pct
-            && rc_env_next_stat(vif.cycle, rec, measure) != 0) begin
+        if (!stat_have && stat_inject) begin
+          stat_have = 1;
+          stat_inject = 0;
+          mon.stat_measure = 0;
+          vif.stat_tdata <= stat_inject_record;
+        end else if (!stat_have && !stat_pause && $urandom_range(99) >= gap_pct
+                     && rc_env_next_stat(vif.cycle, rec, measure) != 0) begin
           stat_have = 1;
           mon.stat_measure = measure != 0;
           vif.stat_tdata <= rec;
@@ -815,7 +906,8 @@ package akb_rc_tb_pkg;
         @(posedge vif.clk);
         vif.sqp_tready <= $urandom_range(99) >= bp_pct;
         vif.mbqp_tready <= $urandom_range(99) >= bp_pct;
-        vif.rpt_tready <= $urandom_range(99) >= bp_pct;
+        vif.rpt_tready <= rpt_pulse || (!rpt_hold && $urandom_range(99) >= bp_pct);
+        rpt_pulse = 0;
       end
     endtask
 
@@ -991,6 +1083,120 @@ package akb_rc_tb_pkg;
       busy_commits++;
     endtask
 
+    // ----------------------------------------------------------------------
+    // counter timing
+
+    function string offset_text(int offset);
+      return $sformatf("H%s%0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+    endfunction
+
+    // Until nothing has moved for 16 cycles, held reports aside
+    task wait_quiet();
+      int start_epoch = epoch;
+      int quiet = 0;
+      while (quiet < 16) begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+        if (mon.requests != mon.answers || act_have || stat_have || vif.sqp_tvalid === 1'b1
+            || vif.mbqp_tvalid === 1'b1 || (vif.rpt_tvalid === 1'b1 && !rpt_hold))
+          quiet = 0;
+        else quiet++;
+      end
+    endtask
+
+    // One event in cycle H at the port that a counter counts, and one access
+    // to the counter with its access phase in cycle H + offset. Counter 0
+    // takes the request beat given, counter 1 a report held at the port and
+    // counter 2 a stray record. Both sides start from the edge after the
+    // first one below, so that the event's valid (or ready) is driven for
+    // the cycle that ends at its third edge.
+    task counter_probe(int index, rc_probe probe, bit [127:0] beat = '0);
+      logic [11:0] addr = RegCounter0 + 12'(4 * index);
+      logic [31:0] start_value, value, written, settled, expected;
+      longint event_edge, access_edge;
+      string name = $sformatf("%s %s at %s", CounterNames[index], probe.write ? "write" : "read",
+                              offset_text(probe.offset));
+      int start_epoch = epoch;
+      apb.read(addr, start_value);
+      written = probe.write ? $urandom() : start_value;
+      @(posedge vif.clk);
+      #100ps;
+      fork
+        begin
+          if (index == 0) begin
+            repeat (2) @(posedge vif.clk);
+            #100ps;
+            send_request(beat);
+          end else begin
+            @(posedge vif.clk);
+            #100ps;
+            if (index == 1) rpt_pulse = 1;
+            else begin
+              stat_inject_record = {$urandom(), $urandom()} & 64'h3FFF_FFFF_FFFF_FFFC;
+              stat_inject = 1;
+            end
+          end
+        end
+        begin
+          if (probe.offset >= 0) begin
+            repeat (probe.offset + 1) @(posedge vif.clk);
+            #100ps;
+          end
+          apb.access(addr, probe.write, written);
+          value = apb.rdata;
+        end
+      join
+      repeat (4) @(posedge vif.clk);
+      access_edge = mon.counter_edge;
+      event_edge = index == 0 ? mon.request_edge : index == 1 ? mon.report_edge : mon.record_edge;
+      apb.read(addr, settled);
+      if (epoch != start_epoch) return;
+      probes_run++;
+
+      // The access must have fallen where it was aimed
+      if (access_edge - event_edge != probe.offset) begin
+        rc_log::fail($sformatf("%s: the event was taken at edge %0d and the access completed at edge %0d", name,
+                               event_edge, access_edge));
+        return;
+      end
+
+      // A read shows the event from H+2, and a write at H+1 or later
+      // overwrites it
+      if (!probe.write) begin
+        expected = start_value + 32'(probe.offset >= 2);
+        $display("TB PROBE %s: %0d, expected %0d", name, value - start_value, expected - start_value);
+        if (value !== expected)
+          rc_log::fail($sformatf("%s of an event in cycle H reads %0d, expected %0d", name, value, expected));
+        written = start_value;
+      end
+      expected = written + 32'(!probe.write || probe.offset <= 0);
+      if (probe.write)
+        $display("TB PROBE %s: %0d after the write, expected %0d", name, settled - written, expected - written);
+      if (settled !== expected)
+        rc_log::fail($sformatf("%s of an event in cycle H: the read after reads %0d, expected %0d", name, settled,
+                               expected));
+    endtask
+
+    // A request of the scenario as a probe of CNT_REQUESTS on a quiet
+    // block, then its picture's report, held at the port, as a probe of
+    // CNT_PICTURES
+    task probe_request(bit [127:0] beat);
+      int start_epoch = epoch;
+      int quiet = 0;
+      wait_quiet();
+      if (epoch != start_epoch) return;
+      counter_probe(0, request_probes.pop_front(), beat);
+      if (report_probes.size() == 0) return;
+
+      while (quiet < 16) begin
+        @(posedge vif.clk);
+        if (epoch != start_epoch) return;
+        quiet = vif.rpt_tvalid === 1'b1 && !stat_have && vif.mbqp_tvalid !== 1'b1 ? quiet + 1 : 0;
+      end
+      counter_probe(1, report_probes.pop_front());
+      if (report_probes.size() == 0) rpt_hold = 0;
+    endtask
+
     task run_actions();
       bit [127:0] data;
       bit [383:0] cfg;
@@ -1016,7 +1222,7 @@ package akb_rc_tb_pkg;
         end
 
         case (kind)
-          ActReq: send_request(data);
+          ActReq: if (request_probes.size() != 0) probe_request(data); else send_request(data);
           ActCmd: command(arg0, arg1, data, cfg);
           ActWait: wait_for(arg0, arg1);
           default: break;
@@ -1052,13 +1258,13 @@ package akb_rc_tb_pkg;
 
       // read-only values, which ignore writes
       apb.expect_read(RegId, 32'h414B_5243, '1, {when, ": ID"});
-      apb.expect_read(RegVersion, 32'h0001_0000, '1, {when, ": VERSION"});
+      apb.expect_read(RegVersion, 32'h0001_0001, '1, {when, ": VERSION"});
       apb.expect_read(RegParams, params, '1, {when, ": PARAMS"});
       apb.write(RegId, 32'h0);
       apb.write(RegVersion, 32'h0);
       apb.write(RegParams, ~params);
       apb.expect_read(RegId, 32'h414B_5243, '1, {when, ": ID after a write"});
-      apb.expect_read(RegVersion, 32'h0001_0000, '1, {when, ": VERSION after a write"});
+      apb.expect_read(RegVersion, 32'h0001_0001, '1, {when, ": VERSION after a write"});
       apb.expect_read(RegParams, params, '1, {when, ": PARAMS after a write"});
       if (epoch != start_epoch) return;
 
@@ -1256,8 +1462,17 @@ package akb_rc_tb_pkg;
 
     // Port targets. The case names the figures that must have samples.
     function void check_port_targets();
-      rc_figure figures[5] = '{mon.mbqp_gap, mon.bu_gap, mon.slice_gap, mon.sqp_latency, mon.stat_stalls};
-      string keys[5] = '{"target.mbqp", "target.bu", "target.slice", "target.sqp", "target.stat"};
+      rc_figure figures[7] = '{mon.mbqp_gap, mon.bu_gap, mon.slice_gap, mon.sqp_latency, mon.stat_stalls,
+                               mon.slice_gap_unit_first, mon.slice_gap_unit_later};
+      string keys[7] = '{"target.mbqp", "target.bu", "target.slice", "target.sqp", "target.stat",
+                         "target.slice_unit_first", "target.slice_unit_later"};
+      if (mon.slice_gap_unit_first.samples != 0 || mon.slice_gap_unit_later.samples != 0)
+        $display("TB SLICE GAP after a one-macroblock unit: %0d first slices, %0d later slices measured",
+                 mon.slice_gap_unit_first.samples, mon.slice_gap_unit_later.samples);
+      if (mon.slice_gap_short_units.samples != 0)
+        $display("TB SLICE GAP not judged: %0d later slices after units under 16 macroblocks, worst %0d at cycle %0d",
+                 mon.slice_gap_short_units.samples, mon.slice_gap_short_units.worst,
+                 mon.slice_gap_short_units.worst_cycle);
       foreach (figures[i]) begin
         figures[i].print();
         if (figures[i].samples != 0 && figures[i].worst > figures[i].limit)
@@ -1350,6 +1565,45 @@ package akb_rc_tb_pkg;
       run_actions();
     endtask
 
+    // Every slice boundary fails at once when it has a gap
+    task test_slice_end();
+      mon.every_slice_gap = 1;
+      test_targets();
+      mon.slice_end_gap.print();
+      if (mon.slice_end_gap.samples == 0) rc_log::fail("no slice followed another");
+    endtask
+
+    // Stray records on the idle block, then the requests and reports of the
+    // scenario, each against its counter
+    task test_counter_timing();
+      rc_probe record_probes[$];
+      int probes;
+      gap_pct = 0;
+      bp_pct = 0;
+      check_reset_values();
+      setup_block();
+
+      for (int offset = 0; offset <= 6; offset++) begin
+        record_probes.push_back('{offset, 0});
+        request_probes.push_back('{offset, 0});
+        report_probes.push_back('{offset, 0});
+      end
+      for (int offset = -1; offset <= 2; offset++) begin
+        record_probes.push_back('{offset, 1});
+        request_probes.push_back('{offset, 1});
+      end
+      probes = record_probes.size() + request_probes.size() + report_probes.size();
+
+      stat_pause = 1;
+      foreach (record_probes[i]) counter_probe(2, record_probes[i]);
+      stat_pause = 0;
+      rpt_hold = 1;
+      run_actions();
+      rpt_hold = 0;
+      $display("TB COUNTER PROBES %0d of %0d", probes_run, probes);
+      if (probes_run != probes) rc_log::fail($sformatf("%0d of %0d counter probes ran", probes_run, probes));
+    endtask
+
     task run();
       build();
       apb.idle();
@@ -1378,6 +1632,8 @@ package akb_rc_tb_pkg;
         "reset_mid": test_reset_mid();
         "first_cycle": test_first_cycle();
         "targets": test_targets();
+        "slice_end": test_slice_end();
+        "counter_timing": test_counter_timing();
         default: $fatal(1, "unknown test %s", opt.test);
       endcase
       check_end();
