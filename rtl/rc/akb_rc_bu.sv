@@ -1,14 +1,16 @@
 // Basic-unit control
 //
-// Dispatched slices are split into basic units one at a time. A first slice
-// takes its picture's plan, and a later slice takes the picture's progress
-// from a per-stream table, or straight from the flops when it follows a slice
-// of the same stream. Every basic unit after the picture's first macroblock
-// takes a snapshot of the feedback side and runs the QP decision through a
-// short multi-cycle datapath; the log and exp work that does not need the
-// snapshot overlaps the snapshot round trip. The CPB guard runs its own
-// projection beside the tolerance projection and solves for its QP on a
-// divider of its own, so all three results are ready in the last step.
+// Dispatched slices are split into basic units one at a time, and the next
+// slice is taken in the cycle the last unit of the one before leaves. A first
+// slice takes its picture's plan, and a later slice takes the picture's
+// progress from a per-stream table, or straight from the flops when it
+// follows a slice of the same stream. Every basic unit after the picture's
+// first macroblock takes a snapshot of the feedback side and runs the QP
+// decision through a short multi-cycle datapath; the log and exp work that
+// does not need the snapshot overlaps the snapshot round trip. The CPB guard
+// runs its own projection beside the tolerance projection and solves for its
+// QP on a divider of its own, so all three results are ready in the last
+// step.
 module akb_rc_bu
   import akb_rc_pkg::*;
 #(
@@ -120,10 +122,18 @@ module akb_rc_bu
 
   logic [WidthW-1:0] guard_period;
   mb_count_t unit_len;
+  mb_count_t first_len;
+  progress_t plan_prog;
   logic bu_boundary;
 
   logic take;
+  logic handover;
   logic forward;
+  logic read_needed;
+  logic read_ahead;
+  logic read_ahead_q;
+  logic unit_last;
+  logic resp_free;
   logic push;
   logic slice_end;
   logic ram_en;
@@ -204,19 +214,31 @@ module akb_rc_bu
   rc_sqp_t resp_q;
   rc_sqp_t resp_next;
 
-  assign take = (state_q == ST_IDLE) && slice_valid_i;
-  assign forward = last_valid_q && (last_stream_q == slice_i.req.stream);
-  assign slice_ready_o = (state_q == ST_IDLE);
+  // A first unit may go out in the cycle the previous response leaves.
+  assign resp_free = !first_unit_q || !resp_valid_q || resp_ready_i;
+  assign unit_last = slice_q.error || (left_q == unit_mbs_q);
+  assign push = (state_q == ST_PUSH) && bu_ready_i && resp_free;
+  assign slice_end = push && unit_last;
 
-  assign push = (state_q == ST_PUSH) && bu_ready_i && !(first_unit_q && resp_valid_q);
-  assign slice_end = push && (slice_q.error || (left_q == unit_mbs_q));
+  // slice intake
+  assign forward = last_valid_q && (last_stream_q == slice_i.req.stream);
+  assign read_needed = slice_valid_i && !slice_i.error && !slice_i.req.first_slice && !forward;
+
+  // The ending slice writes the table in the handover cycle. A later slice
+  // of another stream therefore reads its progress a cycle ahead, while the
+  // last unit before it is decided or waits, and is taken only after such a
+  // read.
+  assign read_ahead = read_needed && unit_last && (decided || ((state_q == ST_PUSH) && !push));
+  assign slice_ready_o = (state_q == ST_IDLE) || (slice_end && (!read_needed || read_ahead_q));
+  assign take = slice_valid_i && slice_ready_o;
+  assign handover = take && (state_q == ST_PUSH);
 
   // progress table
   always_comb begin
     ram_en   = 1'b0;
     ram_we   = 1'b0;
     ram_addr = AddrW'(slice_i.req.stream);
-    if (take && !slice_i.error && !slice_i.req.first_slice && !forward) begin
+    if (read_ahead || (take && (state_q == ST_IDLE) && read_needed)) begin
       ram_en = 1'b1;
     end else if (slice_end && !slice_q.error) begin
       ram_en   = 1'b1;
@@ -244,15 +266,21 @@ module akb_rc_bu
   assign guard_period = (prog_q.width < GuardMin) ? GuardMin : prog_q.width;
   assign bu_boundary  = (prog_q.bu_size != '0) && (prog_q.to_boundary == prog_q.bu_size);
 
-  always_comb begin
-    unit_len = left_q;
-    if (prog_q.bu_size != '0 && MbW'(prog_q.to_boundary) < unit_len) begin
-      unit_len = MbW'(prog_q.to_boundary);
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic mb_count_t unit_length(progress_t p, mb_count_t left);
+    mb_count_t length;
+    length = left;
+    if (p.bu_size != '0 && MbW'(p.to_boundary) < length) begin
+      length = MbW'(p.to_boundary);
     end
-    if (rate_mode && MbW'(prog_q.to_guard) < unit_len) begin
-      unit_len = MbW'(prog_q.to_guard);
+    if ((p.mode == MODE_CBR || p.mode == MODE_VBR) && MbW'(p.to_guard) < length) begin
+      length = MbW'(p.to_guard);
     end
-  end
+    return length;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unit_len = unit_length(prog_q, left_q);
 
   // state after the pushed unit
   always_comb begin
@@ -304,19 +332,27 @@ module akb_rc_bu
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A first slice needs no decision, so its first unit is sized from the
+  // plan as the slice is taken and goes out in the next cycle.
+  assign plan_prog = prog_from_plan(slice_i);
+  assign first_len = unit_length(plan_prog, slice_i.req.slice_mbs);
+
   // slice sequencing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= ST_IDLE;
       last_valid_q  <= 1'b0;
       last_stream_q <= '0;
+      read_ahead_q  <= 1'b0;
     end else begin
+      read_ahead_q <= read_ahead;
+
       unique case (state_q)
         ST_IDLE: begin
           if (take) begin
-            if (slice_i.error) begin
+            if (slice_i.error || slice_i.req.first_slice) begin
               state_q <= ST_PUSH;
-            end else if (slice_i.req.first_slice || forward) begin
+            end else if (forward) begin
               state_q <= ST_START;
             end else begin
               state_q <= ST_READ;
@@ -333,7 +369,9 @@ module akb_rc_bu
           end
         end
         ST_PUSH: begin
-          if (slice_end) begin
+          if (handover) begin
+            state_q <= (slice_i.error || slice_i.req.first_slice) ? ST_PUSH : ST_START;
+          end else if (slice_end) begin
             state_q <= ST_IDLE;
           end else if (push) begin
             state_q <= ST_START;
@@ -342,9 +380,10 @@ module akb_rc_bu
         default: state_q <= ST_IDLE;
       endcase
 
-      if (slice_end && !slice_q.error) begin
+      // newest slice without error, whose progress the flops hold or will hold
+      if (take && !slice_i.error) begin
         last_valid_q  <= 1'b1;
-        last_stream_q <= slice_q.req.stream;
+        last_stream_q <= slice_i.req.stream;
       end
     end
   end
@@ -355,14 +394,28 @@ module akb_rc_bu
       slice_q <= slice_i;
       left_q <= slice_i.req.slice_mbs;
       first_unit_q <= 1'b1;
-      // an error slice leaves the forwarded state of its stream alone
-      if (slice_i.req.first_slice && !slice_i.error) begin
-        prog_q <= prog_from_plan(slice_i);
-      end
+    end else if (push && !slice_q.error) begin
+      left_q <= left_q - unit_mbs_q;
+      first_unit_q <= 1'b0;
     end
 
-    if (state_q == ST_READ) begin
+    // An error slice leaves the forwarded state of its stream alone, and a
+    // later slice of the same stream picks up the last unit's update.
+    if (take && slice_i.req.first_slice && !slice_i.error) begin
+      prog_q <= plan_prog;
+    end else if ((handover && read_needed) || (state_q == ST_READ)) begin
       prog_q <= prog_rdata;
+    end else if (push && !slice_q.error) begin
+      prog_q <= prog_write;
+    end
+
+    if (take && slice_i.req.first_slice && !slice_i.error) begin
+      unit_mbs_q <= first_len;
+      unit_qp_q <= slice_i.plan.qp;
+      unit_pos_q <= slice_i.plan.position;
+      unit_guard_start_q <= 1'b0;
+      unit_guard_q <= 1'b0;
+      unit_unmet_q <= 1'b0;
     end
 
     if (state_q == ST_START) begin
@@ -379,12 +432,6 @@ module akb_rc_bu
       unit_pos_q <= snap_pos_q;
       unit_guard_q <= rate_mode && over_q;
       unit_unmet_q <= rate_mode && over_q && guard_unmet;
-    end
-
-    if (push && !slice_q.error) begin
-      prog_q <= prog_write;
-      left_q <= left_q - unit_mbs_q;
-      first_unit_q <= 1'b0;
     end
   end
 
@@ -671,7 +718,7 @@ module akb_rc_bu
     end
   end
 
-  assign bu_valid_o = (state_q == ST_PUSH) && !(first_unit_q && resp_valid_q);
+  assign bu_valid_o = (state_q == ST_PUSH) && resp_free;
 
   // slice QP response
   always_comb begin
@@ -734,6 +781,12 @@ module akb_rc_bu
       bu_valid_o && !slice_q.error && rate_mode |-> (bu_o.qp >= prog_q.qp_lo) && (bu_o.qp <= prog_q.qp_hi),
       clk_i, rst_ni)
 
+  // slice handover
+  `AKB_ASSERT(a_take_at_slice_end, take && (state_q != ST_IDLE) |-> slice_end, clk_i, rst_ni)
+  `AKB_ASSERT(a_take_after_read, handover && read_needed |-> read_ahead_q, clk_i, rst_ni)
+  `AKB_ASSERT(a_read_ahead_alone, read_ahead |-> !ram_we, clk_i, rst_ni)
+  `AKB_ASSERT(a_resp_not_lost, push && first_unit_q && resp_valid_q |-> resp_ready_i, clk_i, rst_ni)
+
   /* verilator lint_on SYNCASYNCNET */
 
 `ifndef AKB_NO_SVA
@@ -751,6 +804,16 @@ module akb_rc_bu
   `AKB_COVER(c_bu_guard, guarded, clk_i, rst_ni)
   `AKB_COVER(c_bu_guard_unmet, guarded && guard_unmet, clk_i, rst_ni)
   `AKB_COVER(c_bu_guard_start, decided && unit_guard_start_q, clk_i, rst_ni)
+
+  // slices that follow without a bubble
+  logic after_one;
+  assign after_one = handover && !slice_q.error && (unit_mbs_q == MbW'(1)) && !slice_i.error;
+
+  `AKB_COVER(c_bu_handover, handover, clk_i, rst_ni)
+  `AKB_COVER(c_bu_handover_read, handover && read_needed, clk_i, rst_ni)
+  `AKB_COVER(c_bu_first_after_one, after_one && slice_i.req.first_slice, clk_i, rst_ni)
+  `AKB_COVER(c_bu_later_after_one, after_one && !slice_i.req.first_slice, clk_i, rst_ni)
+  `AKB_COVER(c_bu_resp_reuse, push && first_unit_q && resp_valid_q, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
