@@ -341,6 +341,16 @@ case sees a different traffic pattern.
      - ``stream``
      - The block starts from a random state (``SIM_RANDOM_INIT_OPTS`` from
        the tools include)
+   * - ``stat_long``
+     - ``stream``
+     - One IDR slice of 26,373 I_PCM macroblocks at 4:2:2 and 10 bits, every
+       sample 1023, in a picture 512 by 64 macroblocks, with statistics on and
+       no gaps or backpressure. Its packet is longer than 2\ :sup:`24` bytes
+       (16,931,476 with seed 1, 16,931,474 with seed 44, as the slice header
+       depends on the seed), and the slice record must carry the whole
+       length. ``+MIN_PACKET=16777217`` fails the run when no packet is that
+       long. The rest of the picture is never sent, so the run has no ffmpeg
+       check.
    * - ``regs``, ``collide``, ``w1c_collide``
      - as named
      - Registers and the collision cases, on ``error_all`` and
@@ -835,6 +845,9 @@ The testbench takes these plusargs:
    * - ``+MIN_RUN=n``
      - Least acceptable longest run of outstanding bits in the model, checked
        at the end of a stream run with CABAC
+   * - ``+MIN_PACKET=n``
+     - Least acceptable length in bytes of the longest packet, checked at the
+       end of a stream run
 
 Failure reports
 ---------------

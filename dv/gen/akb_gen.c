@@ -160,6 +160,8 @@ static int parse_case(akb_case *c, const char *path)
       c->idr_period = atoi(val);
     else if (!strcmp(key, "slices"))
       parse_range(val, &c->slices_min, &c->slices_max);
+    else if (!strcmp(key, "coded_mbs"))
+      c->coded_mbs = atoi(val);
     else if (!strcmp(key, "mid_row"))
       c->mid_row = atoi(val);
     else if (!strcmp(key, "transform_8x8"))
@@ -661,20 +663,21 @@ static void decide_picture(akb_gen *g, akb_stream *st, int index, int idr, int f
   else
     poc = nal_ref_idc ? 2 * abs_frame_num : 2 * abs_frame_num - 1;
 
-  /* slice layout */
+  /* slice layout, over the coded part of the picture */
+  int coded_mbs = c->coded_mbs > 0 && c->coded_mbs < st->pic_size ? c->coded_mbs : st->pic_size;
   int slice_count = akb_rand_range(g, c->slices_min, c->slices_max);
-  if (slice_count > st->pic_size)
-    slice_count = st->pic_size;
+  if (slice_count > coded_mbs)
+    slice_count = coded_mbs;
   int starts[64];
-  int cut_rows = !c->mid_row && st->height_mbs >= slice_count;
+  int cut_rows = !c->mid_row && (coded_mbs - 1) / st->width_mbs + 1 >= slice_count;
   if (slice_count > 64)
     slice_count = 64;
   starts[0] = 0;
   for (int i = 1; i < slice_count; i++) {
     int ok;
     do {
-      starts[i] = cut_rows ? st->width_mbs * akb_rand_range(g, 1, st->height_mbs - 1)
-                           : akb_rand_range(g, 1, st->pic_size - 1);
+      starts[i] = cut_rows ? st->width_mbs * akb_rand_range(g, 1, (coded_mbs - 1) / st->width_mbs)
+                           : akb_rand_range(g, 1, coded_mbs - 1);
       ok = 1;
       for (int j = 0; j < i; j++)
         if (starts[j] == starts[i])
@@ -725,7 +728,7 @@ static void decide_picture(akb_gen *g, akb_stream *st, int index, int idr, int f
     s.idr = idr;
     s.nal_ref_idc = nal_ref_idc;
     s.first_mb = starts[si];
-    s.mb_count = (si + 1 < slice_count ? starts[si + 1] : st->pic_size) - s.first_mb;
+    s.mb_count = (si + 1 < slice_count ? starts[si + 1] : coded_mbs) - s.first_mb;
     s.frame_num = frame_num;
     s.idr_pic_id = st->idr_pic_id;
     s.poc_lsb = poc & ((1 << st->log2_max_poc_lsb) - 1);

@@ -414,8 +414,11 @@ static void gen_intra(mb_ctx *c, akb_mb *mb, int type_offset)
     int n = 256 + (st->chroma_format ? 2 * 64 * (st->chroma_format == 2 ? 2 : 1) : 0);
     int maxv = (1 << st->bit_depth) - 1;
     int style = akb_rand_range(g, 0, 3);
+    int all_max = !strcmp(g->cfg.special, "pcm_max");
     for (int i = 0; i < n; i++) {
-      if (style == 0)
+      if (all_max)
+        mb->pcm[i] = (uint16_t)maxv;
+      else if (style == 0)
         mb->pcm[i] = 0;
       else if (style == 1)
         mb->pcm[i] = (uint16_t)(akb_chance(g, 0.5) ? 0 : maxv);
@@ -703,7 +706,8 @@ void akb_gen_slice_mbs(akb_gen *g, akb_slice *s, akb_mb_state *state, akb_frame 
     c.addr = s->first_mb + i;
     c.mbx = c.addr % st->width_mbs;
     c.mby = c.addr / st->width_mbs;
-    c.force_pcm = !strcmp(g->cfg.special, "pcm_edges") && (i == 0 || i == s->mb_count / 2 || i == s->mb_count - 1);
+    c.force_pcm = (!strcmp(g->cfg.special, "pcm_edges") && (i == 0 || i == s->mb_count / 2 || i == s->mb_count - 1)) ||
+                  !strcmp(g->cfg.special, "pcm_max");
     c.force_t8x8 = !strcmp(g->cfg.special, "t8x8_checker") && st->transform_8x8 ? (c.mbx + c.mby) & 1 : -1;
     akb_mb_state *cs = &state[c.addr];
     memset(cs, 0, sizeof(*cs));

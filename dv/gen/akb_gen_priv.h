@@ -72,6 +72,7 @@ typedef struct {
   int weight_i, weight_p, weight_b;
   int idr_period;
   int slices_min, slices_max;
+  int coded_mbs;
   int mid_row;
   int transform_8x8;
   double pcm_rate;

@@ -56,6 +56,7 @@ package akb_tb_pkg;
     int          resets = 3;
     int          pause_cycles = 100;
     longint      min_run = 0;
+    longint      min_packet = 0;
 
     function void load();
       int value;
@@ -73,6 +74,7 @@ package akb_tb_pkg;
       void'($value$plusargs("RESETS=%d", resets));
       void'($value$plusargs("PAUSE=%d", pause_cycles));
       void'($value$plusargs("MIN_RUN=%d", min_run));
+      void'($value$plusargs("MIN_PACKET=%d", min_packet));
       case_name = case_path;
       for (int i = case_path.len() - 1; i >= 0; i--) begin
         if (case_path[i] == "/") begin
@@ -557,6 +559,7 @@ package akb_tb_pkg;
     longint          stat_bytes_queue[$];
     int              stat_checked;
     int              stat_rejected;
+    longint          longest_packet;
     int              stream_handle[int];
     longint          last_progress;
     int              reset_count;
@@ -913,6 +916,7 @@ package akb_tb_pkg;
         packet.index = packet_index;
         packet.beats_in = board.in_beats_total;
         finished.push_back(packet);
+        if (bytes.size() > board.longest_packet) board.longest_packet = bytes.size();
 
         // the stream files take the block's own bytes, so the decoder check
         // does not depend on the model
@@ -1439,9 +1443,17 @@ package akb_tb_pkg;
         akb_report::fail($sformatf("longest outstanding run %0d bits, the case needs %0d", run, cfg.min_run));
     endfunction
 
+    // A case built around a long packet must have made one
+    function void check_longest_packet();
+      if (cfg.min_packet > 0 && board.longest_packet < cfg.min_packet)
+        akb_report::fail($sformatf("longest packet %0d bytes, the case needs %0d", board.longest_packet,
+                                   cfg.min_packet));
+    endfunction
+
     task finish_stream();
       check_ctx_checker();
       check_longest_run();
+      check_longest_packet();
       check_leftovers();
       check_counters("end of test");
       check_idle_and_irq("end of test");

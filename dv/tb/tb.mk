@@ -44,6 +44,9 @@ $(call tb_add,skip_heavy,skip_heavy,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20)
 $(call tb_add,one_beat_direct,one_beat_direct,stream,+STAT=1 +GAP_PCT=10 +BP_PCT=10)
 $(call tb_add,random_init,mix_420_8bit,stream,+STAT=1 +GAP_PCT=20 +BP_PCT=20,$(SIM_RANDOM_INIT_OPTS))
 
+# one slice longer than 2^24 bytes, with every output always ready
+$(call tb_add,stat_long,stat_long,stream,+STAT=1 +GAP_PCT=0 +BP_PCT=0 +MAX_CYCLES=3000000 +MIN_PACKET=16777217)
+
 # streams that are also reconstructed and compared picture by picture
 $(call tb_add,recon_intra_420_8bit,recon_intra_420_8bit,stream,+STAT=1 +GAP_PCT=10 +BP_PCT=40)
 $(call tb_add,recon_intra_422_8bit,recon_intra_422_8bit,stream,+STAT=0 +GAP_PCT=20 +BP_PCT=20)
@@ -114,6 +117,12 @@ $(call tb_add,target_header_mb,header_runs,targets,+LIMIT=2 +METRIC=one_beat +WA
 $(call tb_add,target_skip_run,skip_runs,targets,+LIMIT=2 +METRIC=skip +WARMUP=64)
 $(foreach c,$(TB_CABAC_MIXES),$(call tb_add,target_$c,$c,targets,+MIN_RATE=1.8 +METRIC=cabac))
 $(call tb_add,target_first_bin,cabac_first_bin,first_bin,+LIMIT=80)
+
+# The ffmpeg check takes every stream run except stat_long, whose picture is
+# coded only in part, so the strict decoder check would fail on the
+# macroblocks that are never sent.
+TB_NO_DECODE := stat_long
+TB_STREAM_TESTS := $(filter-out $(TB_NO_DECODE),$(foreach t,$(TB_TESTS),$(if $(filter stream,$(TB_TEST_$t)),$t)))
 
 tb_case = $(TB_CASES)/$(TB_CASE_$1).case
 tb_plusargs = +CASE=$(call tb_case,$1) +SEED=$(TB_SEED) +OUT_DIR=$2/out +TEST=$(TB_TEST_$1) $(TB_ARGS_$1)
