@@ -6,7 +6,9 @@ set clock_period 2083
 set input_delay_max 625
 set input_delay_min 50
 set output_delay_max 625
-set output_delay_min 50
+
+# Outputs hold until the receiver's minimum input delay has passed.
+set output_delay_min [expr {-$input_delay_min}]
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk_i]

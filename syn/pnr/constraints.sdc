@@ -6,7 +6,17 @@ set clock_period 2083
 set input_delay_max 625
 set input_delay_min 50
 set output_delay_max 625
-set output_delay_min 50
+
+# A receiver takes its inputs to change no earlier than input_delay_min after
+# the clock, so every output has to hold until then and its minimum delay is
+# the negative of that. Both ends also count the clock uncertainty, which
+# leaves room for skew between the reference registers of the two units.
+set output_delay_min [expr {-$input_delay_min}]
+
+# The maximum delays leave 1,408 ps on each side of a boundary, so a path
+# between two units is not bounded by the budgets of its two ends. Those
+# paths are timed in the runs of each block whole (akb_ec_top, akb_rc_top),
+# and the unit runs close only a unit's own paths against these budgets.
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk_i]
