@@ -359,10 +359,8 @@ module akb_rc_bu
             end
           end
         end
-        ST_READ: state_q <= ST_START;
-        ST_START: begin
-          state_q <= (prog_q.mbs_done == '0) ? ST_PUSH : ST_DECIDE;
-        end
+        ST_READ:  state_q <= ST_START;
+        ST_START: state_q <= ST_DECIDE;
         ST_DECIDE: begin
           if (step_q == 4'(LastStep)) begin
             state_q <= ST_PUSH;
@@ -377,7 +375,7 @@ module akb_rc_bu
             state_q <= ST_START;
           end
         end
-        default: state_q <= ST_IDLE;
+        default:  state_q <= ST_IDLE;
       endcase
 
       // newest slice without error, whose progress the flops hold or will hold
@@ -448,7 +446,7 @@ module akb_rc_bu
       step_q         <= '0;
     end else begin
       snap_settled_q <= snap_have_q;
-      if (state_q == ST_START && prog_q.mbs_done != '0) begin
+      if (state_q == ST_START) begin
         snap_pending_q <= 1'b1;
         snap_have_q    <= 1'b0;
         snap_settled_q <= 1'b0;
