@@ -195,6 +195,66 @@ The two-picture wait sits in the request unit, ahead of the engine, so it
 can never hold a completion job. ABANDON and FLUSH_ALL are served even while
 that wait holds a request, because they may be what releases it.
 
+Basic-unit control
+------------------
+
+``akb_rc_bu`` holds one slice at a time and decides its units in order. A
+unit's decision starts in the cycle after the unit before it enters the
+basic-unit queue, so while the queue has room and the snapshot is answered
+without waiting, decided units enter it 15 cycles apart. The next slice is
+taken from the slice queue in the cycle the current slice's last unit enters
+the basic-unit queue. What the next slice needs before its first unit can
+leave depends on its kind:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Next slice
+     - Its progress
+     - Its first unit enters the queue
+   * - error slice
+     - none
+     - in the cycle after the take
+   * - first slice
+     - the plan, loaded at the take, which also sizes the first unit
+     - in the cycle after the take, without a decision
+   * - later slice of the stream just ended
+     - the flops, as the last unit updated them
+     - after a decision that starts in the cycle after the take
+   * - later slice of another stream
+     - the progress table, read in the cycle before the take
+     - after a decision that starts in the cycle after the take
+
+For example, take a CBR I picture of 65 macroblocks in units of 8, followed by
+a picture of 100 macroblocks of another stream. The last unit is macroblock
+64 alone. It is decided in cycle t and enters the queue in t+1, where the
+second picture is taken, and the second picture's first unit enters the
+queue in t+2. Both units reach ``mbqp_axis`` nine cycles after they enter the
+queue, so the second picture's first QP beat follows the single beat of the
+last unit directly.
+
+The ending slice writes its progress to the table in the cycle of the take,
+which leaves no port for a later slice of another stream to read its own. We
+therefore read that slice's word in every cycle where the last unit before it
+is decided or waits for room in the queue, and take the slice only after
+such a read. A slice that reaches the head of the slice queue too late for
+that is taken in the next cycle and reads the table then.
+
+The unit keeps one slice QP response at a time for the request unit's
+response queue. The next slice's first unit may go out in the cycle that
+response leaves, so two slices of one unit each can also follow each other
+in consecutive cycles.
+
+A later slice's first unit still needs its decision on the one datapath, and
+that decision can only start after the last unit of the slice before has
+been decided. Its first QP beat follows without a gap when the beats still
+queued at that moment take at least a decision to issue. After a last unit
+of one or two macroblocks there are usually fewer, and the beat then waits
+for its decision as a unit inside a slice does. With units of 16, for
+instance, the 16 beats before a one-macroblock last unit cover that unit's
+decision but not the next slice's, so the next slice's first beat comes
+late unless earlier units are still queued.
+
 Timing plan
 -----------
 
