@@ -218,8 +218,8 @@ leave depends on its kind:
    * - first slice
      - the plan, loaded at the take, which also sizes the first unit
      - in the cycle after the take, without a decision
-   * - later slice of the stream just ended
-     - the flops, as the last unit updated them
+   * - later slice of the stream of the newest slice without error
+     - the flops, as that slice's last unit updated them
      - after a decision that starts in the cycle after the take
    * - later slice of another stream
      - the progress table, read in the cycle before the take
@@ -233,8 +233,8 @@ queue in t+2. Both units reach ``mbqp_axis`` nine cycles after they enter the
 queue, so the second picture's first QP beat follows the single beat of the
 last unit directly.
 
-The ending slice writes its progress to the table in the cycle of the take,
-which leaves no port for a later slice of another stream to read its own. We
+An ending slice without error writes its progress to the table in the cycle
+of the take, which leaves no port for a later slice of another stream. We
 therefore read that slice's word in every cycle where the last unit before it
 is decided or waits for room in the queue, and take the slice only after
 such a read. A slice that reaches the head of the slice queue too late for
