@@ -350,7 +350,8 @@ case sees a different traffic pattern.
        depends on the seed), and the slice record must carry the whole
        length. ``+MIN_PACKET=16777217`` fails the run when no packet is that
        long. The rest of the picture is never sent, so the run has no ffmpeg
-       check.
+       check. The run takes about 2.1 million cycles, which took 45 to 76
+       seconds in the simulator and about two minutes under Verilator.
    * - ``regs``, ``collide``, ``w1c_collide``
      - as named
      - Registers and the collision cases, on ``error_all`` and
