@@ -168,9 +168,10 @@ says otherwise.
 Later changes
 -------------
 
-Three faults were found after the RTL ran, by the regression, a test and
-synthesis, and each changed the design or its specification. They were worked
-through in the same way before the fix went in.
+Four faults were found after the RTL ran, by the regression, a test,
+synthesis and a reading of the statistics sideband against the subset, and
+each changed the design or its specification. They were worked through in
+the same way before the fix went in.
 
 .. list-table::
    :header-rows: 1
@@ -211,6 +212,19 @@ through in the same way before the fix went in.
        outcome of a clear in that cycle.
      - ``make synth``; ``collide`` (every read and clear against the lag),
        ``regs``
+   * - L4
+     - An IDR slice of 26,373 I_PCM macroblocks at 4:2:2 and 10 bits, every
+       sample 1023, with ``CTRL.STAT_EN`` set: the packet of 16,931,474 bytes
+       was right, but the slice record gave 154,258 bytes, because the
+       assembler counted packet bytes in the 24 bits of the record field.
+       A rate controller charged that picture 16.8 MB too few.
+     - high
+     - The slice record carries a 32-bit byte count at ``[43:12]`` and the
+       macroblock count at ``[61:44]``, which holds every slice of the
+       subset. The assembler counts whole beats and adds the last beat's
+       bytes from its ``tkeep``. Akebia-RC takes the same record.
+     - ``stat_long`` (the case itself), every statistics check of the
+       encoder's tests, ``rc/huge_bytes``
 
 Akebia-RC
 ---------
@@ -278,7 +292,7 @@ top-level tests of ``make test`` (``rc/NAME``, see ``dv/rc/README.rst``).
        bits and the type's smoothed non-macroblock bits.
      - ``rc/vbr_extra_bits``
 
-Seven faults of Akebia-RC were found after its RTL ran, RL6 and RL7 in the
+Nine faults of Akebia-RC were found after its RTL ran, RL6 and RL7 in the
 system test with Akebia-EC. RL4 to RL6 changed the specified algorithm, and
 were worked through in the same way before the change went in.
 
@@ -360,6 +374,31 @@ were worked through in the same way before the change went in.
        keeps its records.
      - ``sys/errors`` (the case itself), ``rc/rejected``, the encoder's
        rejection tests
+   * - RL8
+     - Stream A in CBR with ``bu_size`` 8 and an I picture of 65 macroblocks in
+       one slice, so its last basic unit is one macroblock, then a first slice
+       of stream B, both offered from the first cycle: B's first QP beat left
+       three cycles after A's last one. The basic-unit control took a slice
+       only once the last unit of the slice before had left, and the new
+       slice's first unit then passed the response and the AQ stages.
+     - medium
+     - The next slice is taken in the cycle the last unit of the slice before
+       leaves, and a first slice's first unit is sized from its plan when it
+       is taken. A later slice still needs its first decision after the
+       previous unit's decision on the one decision datapath, so after a
+       one-macroblock unit it can leave a gap (a known failure).
+     - ``rc/slice_end`` (the case itself), ``rc/target_unit_end``,
+       ``rc/target_flow``
+   * - RL9
+     - One statistics record taken on an idle block in cycle H: CNT_RECORDS
+       showed it first to a read at H + 5, where CNT_REQUESTS and
+       CNT_PICTURES show their events at H + 2, and a counter write up to
+       three cycles after the handshake was followed by the record being
+       added. The event came from the end of matching in the feedback unit.
+     - low
+     - CNT_RECORDS counts the ``stat_axis`` handshake, registered like every
+       other port event.
+     - ``rc/counter_timing``
 
 CPB protection
 ~~~~~~~~~~~~~~
