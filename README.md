@@ -5,8 +5,10 @@ macroblock syntax records on a 256-bit AXI4-Stream and produces an Annex B
 byte stream on a 64-bit AXI4-Stream, one packet per NAL unit, with CAVLC or
 CABAC coding, a per-macroblock bit-count sideband for rate control and an APB4
 register block. Mode decision, transform and quantization are upstream.
-This is release 1.1 (`VERSION` register 0x00010100), which adds a slice
-record for every rejected slice descriptor to the statistics sideband.
+This is release 1.1.1 (`VERSION` register 0x00010101). Release 1.1 added a
+slice record for every rejected slice descriptor to the statistics sideband,
+and 1.1.1 widens that record's byte count to 32 bits, so that it holds every
+slice of the subset.
 
 ```
  s_axis (256) --> ingress --> MB store (2 slots) --+--> header writer ---------------------+
@@ -42,7 +44,8 @@ streams can be interleaved.
 - Record validation with slice abort and resynchronization at the next slice.
 - Emulation prevention on eight bytes per cycle; start codes; `tkeep` and
   `tuser` (stream tag, start of packet, abort).
-- Statistics sideband: coded bits of every macroblock, bytes of every slice,
+- Statistics sideband: coded bits of every macroblock, bytes of every slice
+  in 32 bits,
   and a record flagged rejected for every descriptor the block rejects, so
   that a rate controller can pair one record with every slice it planned.
 - Build options `CABAC_EN`, `TRANSFORM_8X8_EN`, `HIGH422_EN`; ports, record
@@ -175,8 +178,11 @@ picture from a bit budget and a model of the coded picture buffer (CPB),
 corrects the QP inside the picture from the bits that come back, and gives
 every macroblock its QP from its activity and a region-of-interest offset. Its
 only tie to the encoder is the statistics record format of the encoder's
-`stat_axis`, which it takes as its feedback input. This is release 1.0
-(`VERSION` register 0x00010000). Top `akb_rc`, file list `rtl/akb_rc.f`.
+`stat_axis`, which it takes as its feedback input. This is release 1.0.1
+(`VERSION` register 0x00010001), which takes the encoder's 32-bit slice byte
+count, counts records at the `stat_axis` handshake and takes the next slice
+as the last basic unit of the slice before leaves. Top `akb_rc`, file list
+`rtl/akb_rc.f`.
 
 ```
  req_axis --> request unit --plan--> context engine (config, model) --> rpt_axis
@@ -271,8 +277,8 @@ Verilator see the same streams.
 | --- | --- | --- | --- |
 | Macroblock QPs inside a basic unit | one per cycle | no gap | `rc/target_flow`, `rc/target_latency` |
 | Basic-unit decision, CPB guard included | at most 16 cycles | 14 cycles at most | `rc/target_latency` |
-| Slice QP after its request beat, engine idle | at most 128 cycles | 49 cycles | `rc/target_latency` |
-| Back-to-back slices of 64 macroblocks or more, not held by the two-picture rule | no gap | no gap | `rc/target_flow` |
+| Slice QP after its request beat, engine idle | at most 128 cycles | 48 cycles | `rc/target_latency` |
+| Back-to-back slices of 64 macroblocks or more, not held by the two-picture rule | no gap | no gap in `rc/target_flow`; no gap for a first slice after a one-macroblock basic unit (`rc/slice_end`, `rc/target_unit_end`); a later slice of a picture after a one-macroblock unit waits up to 10 cycles (missed, see below) | `rc/target_flow`, `rc/slice_end`, `rc/target_unit_end` |
 | Statistics records, pictures of 64 macroblocks or more | no stall | no stall | `rc/target_flow` |
 | COMMIT, INIT and READ | at most 16 cycles | 6 cycles at most | every `rc/` test |
 | CBR long-run rate | within 3% | 0.2% to 0.8% (`rc/cbr_rate`), 0.2% to 1.2% (`rc/cut_activity`) | `rc/cbr_rate`, `rc/cut_activity` |
@@ -302,6 +308,15 @@ Verilator see the same streams.
 
 ### Known issues
 
+- A later slice of a picture that follows a slice ending in a basic unit
+  of one macroblock leaves its first QP beat up to 10 cycles after that
+  macroblock's beat (`rc/target_unit_end`, basic units of 16), against the
+  no-gap target. Both units need a basic-unit decision of about 15 cycles on
+  the one decision datapath, one after the other, and the unit before them
+  issues in 16 cycles. A first slice after such a unit leaves no gap, and
+  so does every measured slice after units of 32. An error slice after such
+  a unit is not measured by a test. Closing the rest needs a second decision
+  datapath.
 - One-second windows of CBR streams miss the 15% target in the engine's own
   rate cases: three of four streams of `rc/cbr_rate` (20.4%, 16.7%, 15.7%),
   two of four of `rc/cut_activity` (16.6%, 19.2%), and most CBR streams of
