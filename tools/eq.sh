@@ -70,6 +70,20 @@ reset_cycles: ${EQ_RESET_CYCLES:-4}
 unset_registers: chosen_after_reset"
 fi
 
+# A top with EQ_CONTROLS_<top>=plain is proved without the control rule,
+# which pairs every register that drives a clear with one of the reference.
+# The checker requires instead that the netlist's clocks pass buffers only
+# and that its clears come from one input or synchronizer.
+controls_var=EQ_CONTROLS_$top
+controls=${!controls_var:-}
+control_keys=""
+case $controls in
+  "") ;;
+  plain) control_keys="control_rule: off
+controls: plain" ;;
+  *) verdict "fail ($controls_var '$controls' is not plain)"; exit 1 ;;
+esac
+
 lib_list=$(for lib in $libs; do printf "'%s', " "$(realpath "$lib")"; done)
 cat > job.yaml <<JOB
 input_paths:
@@ -89,6 +103,7 @@ report_json: report.json
 log_file: eq.log
 JOB
 [[ -z $reset_keys ]] || echo "$reset_keys" >> job.yaml
+[[ -z $control_keys ]] || echo "$control_keys" >> job.yaml
 
 status=0
 nice eqcheck --config job.yaml > run.log 2>&1 || status=$?

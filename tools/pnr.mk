@@ -19,3 +19,10 @@ export EQ_BUDGET_S
 EQ_RESET_akb_rc ?= rst_ni=0
 EQ_RESET_CYCLES ?= 4
 export EQ_RESET_akb_rc EQ_RESET_CYCLES
+
+# The whole Akebia-EC is proved from any power-up state without the control
+# rule, which stopped at its reset synchronizer with no answer (exit 2). Its
+# netlist must then have plain controls: clocks through buffers only and
+# clears from the synchronizer.
+EQ_CONTROLS_akb_ec ?= plain
+export EQ_CONTROLS_akb_ec
