@@ -24,13 +24,19 @@ PNR_PARAMS_akb_rc_aq := NUM_STREAMS=256
 PNR_TOP_rc_sums_queue := akb_fifo
 PNR_PARAMS_rc_sums_queue := WIDTH=78 DEPTH=32
 
-# Akebia-RC whole, so that the paths between its units and the top level's
-# queues are laid out as well. 129 streams is the least size at which every
-# stream table that is a macro at 256 is still one, because the RAM wrapper
-# builds arrays of up to 4,096 bits from flops and the model's newest-picture
-# table (u_newest_table) holds 32 bits a stream. The block is larger than one
-# unit, so it has a cell limit of its own.
-PNR_BLOCK_UNITS := akb_rc_top
+# Each block whole, so that the paths between its units and through the logic
+# of its top level are laid out and timed as well. The blocks are larger than
+# one unit, so each has a cell limit of its own.
+PNR_BLOCK_UNITS := akb_ec_top akb_rc_top
+
+# Akebia-EC at its full size, about 156,000 cells after synthesis
+PNR_TOP_akb_ec_top := akb_ec
+PNR_CELL_LIMIT_akb_ec_top := 180000
+
+# Akebia-RC at 129 streams, the least size at which every stream table that is
+# a macro at 256 is still one, because the RAM wrapper builds arrays of up to
+# 4,096 bits from flops and the model's newest-picture table (u_newest_table)
+# holds 32 bits a stream.
 PNR_TOP_akb_rc_top := akb_rc
 PNR_PARAMS_akb_rc_top := NUM_STREAMS=129 SLICES_IN_FLIGHT=32
 PNR_CELL_LIMIT_akb_rc_top := 80000
@@ -39,7 +45,7 @@ PNR_CELL_LIMIT_akb_rc_top := 80000
 PNR_UNITS ?= $(PNR_EC_UNITS) $(PNR_RC_UNITS) $(PNR_BLOCK_UNITS)
 
 pnr_top = $(or $(PNR_TOP_$1),$1)
-pnr_rc = $(filter $1,$(PNR_RC_UNITS) $(PNR_BLOCK_UNITS))
+pnr_rc = $(filter $1,$(PNR_RC_UNITS) akb_rc_top)
 pnr_block = $(if $(pnr_rc),Akebia-RC,Akebia-EC)
 pnr_list = $(if $(pnr_rc),$(RC_F),$(RTL_F))
 
