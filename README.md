@@ -88,21 +88,31 @@ start that every control output is known in and after reset. `make regress`
 runs every top-level test on seeds 1 to 10. The simulator, synthesis, the
 router and the equivalence checker are named only in `tools/`.
 
-The full design has about 157,000 cells, more than one layout takes, so
-`make pnr` lays it out unit by unit from one `syn/pnr/config.mk` and one
-`syn/pnr/constraints.sdc`: `akb_ingress` (with the neighbor RAMs),
+`make pnr` lays out each block whole, so that every path between its units
+and through its top level is placed, routed and timed: Akebia-EC at full
+size (`akb_ec_top`, about 156,000 cells) and Akebia-RC at 129 streams
+(`akb_rc_top`). It also lays out every unit alone from the same
+`syn/pnr/config.mk` and `syn/pnr/constraints.sdc` and proves each routed
+netlist equal to its RTL: `akb_ingress` (with the neighbor RAMs),
 `akb_mb_store` (with the store RAMs), `akb_hdr_writer`, `akb_cavlc`,
 `akb_cabac_bin`, `akb_cabac_ctx`, `akb_cabac_bae`, `akb_assembler`, `akb_regs`
 and `akb_fifo` at its widest and deepest instance (95 bits, 32 entries), each
-at the parameters of the full-size top. No unit needed a reduced size. The
-same target lays out Akebia-RC's `akb_rc_ctx`, `akb_rc_req` (with its
-in-flight queue), `akb_rc_fb`, `akb_rc_aq`, `akb_rc_regs`, `akb_rc_bu` and its
-32-entry queue of issue sums at the default `akb_rc` parameters, and
+at the parameters of the full-size top, and Akebia-RC's `akb_rc_ctx`,
+`akb_rc_req` (with its in-flight queue), `akb_rc_fb`, `akb_rc_aq`,
+`akb_rc_regs`, `akb_rc_bu` and its 32-entry queue of issue sums at the
+default `akb_rc` parameters. A unit's port delays only constrain its own
+paths (their minimum delays add up across a boundary, their maximum delays
+do not), so the paths between units are judged by the whole-block runs.
 `PNR_UNITS` picks a subset.
 
 ## Measured results
 
-Figures from `make test` (seed 1) unless another target is named.
+Figures from `make test` (seed 1) unless another target is named. The
+synthesis, layout, equivalence and gate-level figures of both blocks come from
+one run of `make synth`, `make synth-rc`, `make pnr` and `make gate` on the
+release 1.1.1 and 1.0.1 RTL. The ranges over seeds 1 to 10 come from an
+earlier run of `make regress`, before the 32-bit byte count of the slice
+record, and were not taken again.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
@@ -116,10 +126,12 @@ Figures from `make test` (seed 1) unless another target is named.
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.5% of branches | `make coverage` |
 | Cover points of the test plan | all | all 191 (`c_forward_stalled` from the context memory's own testbench) | `make coverage` |
 | Mutants caught | 30, at most two waived | 26 killed, M15 and M26 proved equivalent, M07 waived, M28 survives (see below) | `make mutants` |
-| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +143.0 ps by the layout estimate; -141.6 ps by ideal clock (missed, see below); 156,803 cells, 31,087 um2 | `make synth` |
-| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 10 of 10 units met (`akb_ingress`, `akb_hdr_writer` and `akb_assembler` laid out again for release 1.1); worst setup +96.6 ps (`akb_assembler`, WC), worst hold +15.3 ps (`akb_ingress`, BC); 0 DRC, 0 unrouted | `make pnr` |
+| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +79.0 ps by the layout estimate; +46.1 ps by ideal clock; 156,462 cells, 31,076 um2 | `make synth` |
+| Layout of the whole block at full size, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +138.3 ps (WC), worst hold +12.8 ps (BC); worst path between instances +140.4 ps (setup, WC) and +14.0 ps (hold, BC); 155,946 cells synthesized, 213,842 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_ec_top` |
+| Routed netlist of the whole block equal to its RTL | proved | proved from any power-up state, with the checker's rule on clock and reset glitches off (`tools/README.rst`) | `make pnr PNR_UNITS=akb_ec_top` |
+| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 10 of 10 units met; worst setup +106.1 ps (`akb_cabac_bin`, WC), worst hold +11.0 ps (`akb_ingress`, BC); 0 DRC, 0 unrouted | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 10 of 10 proved | `make pnr` |
-| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `mix_420_8bit` and `cabac_mix_420_8bit` match the model on the release 1.1 netlist; every control output known (139 checks) | `make gate` |
+| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `mix_420_8bit` and `cabac_mix_420_8bit` match the model on the release 1.1.1 netlist; every control output known (139 checks) | `make gate` |
 | Arithmetic coder's output bits equal to a one-bin coder's | proved | unbounded (1-induction) | `make formal` |
 
 ## Known issues
@@ -146,20 +158,16 @@ Figures from `make test` (seed 1) unless another target is named.
 - The realignment half of the emulation-prevention proof (`formal/ep`, task
   `align`) is bounded at depth 9, because a 1-induction fails without
   invariants on the realignment buffer.
-- Synthesis of the full design misses the clock by 141.6 ps by ideal clock
-  (`make synth`), on the assembler's path from the byte count of an output
-  beat into the statistics record, while the layout estimate of the same run
-  meets it by 143.0 ps and the routed `akb_assembler` meets it by 96.6 ps at
-  the slow corner on that path. The release 1.0 RTL showed -82.9 ps by ideal
-  clock on this machine (on the header writer's Exp-Golomb coder) where its
-  README gave +78.0 ps, so these ideal-clock slacks move by 100 ps or more
-  between builds and runs. The path was not changed in the RTL.
-- The layout is unit by unit, so the paths between units and the top level's
-  own logic (result router, reset synchronizer) are not laid out, and the port
-  delays stand in for them. The 50 ps clock uncertainty also applies to hold,
-  so hold repair adds many buffers (`akb_cabac_bin` grows from about 32,000 to
-  49,000 cells). The routed netlists are not simulated, and KLayout DRC, LVS,
-  antenna, IR drop and power checks are not run.
+- The unit layouts time each unit's own paths only. Their maximum port
+  delays do not add up across a boundary, so a path between units is judged
+  by the whole-block layouts (`akb_ec_top`, `akb_rc_top`), not by the unit
+  runs. The proof of the whole Akebia-EC runs with the checker's rule on
+  clock and reset glitches off, because the reset synchronizer's flops have
+  no partner of their own in the RTL, so glitches that the layout might add
+  on clocks and resets are not looked for. The 50 ps clock uncertainty also
+  applies to hold, so hold repair adds many buffers (`akb_cabac_bin` grows
+  from about 32,000 to 49,000 cells). The routed netlists are not simulated,
+  and KLayout DRC, LVS, antenna, IR drop and power checks are not run.
 - The header-only and skip targets are measured after the first 64
   macroblocks of each run, when the queues behind the ingress are full. The
   earlier macroblocks of a run include work left from the slice before.
@@ -236,7 +244,7 @@ in-flight queue and the feedback unit's accounting), `coverage` (line and
 branch coverage of `rtl/rc` and the test plan's cover points over the same
 tests under Verilator, `coverage/rc`) and `mutants` (the block's 30 rows of
 the table). Outside CI, `make synth-rc` synthesizes the block, `make pnr`
-lays it out whole at 16 streams and unit by unit, `make gate` also runs its
+lays it out whole at 129 streams and unit by unit, `make gate` also runs its
 netlist, and `make rc-rate` runs the model alone for 600 pictures a stream.
 
 ### System test with Akebia-EC
@@ -258,8 +266,9 @@ rate tests on seeds 1 to 3.
 
 ### Measured results
 
-Figures from `make test` (seed 1) unless another target is named. The rate
-figures come from the scenario cases `rc_cbr_rate`, `rc_vbr_rate`,
+Figures from `make test` (seed 1) unless another target is named, all from
+the release 1.0.1 RTL (`make rc-rate` and `make sys-long` were run again on
+it). The rate figures come from the scenario cases `rc_cbr_rate`, `rc_vbr_rate`,
 `rc_cqp_exact` and `rc_cut_activity` (four streams of 330 pictures of 8 to 32
 macroblocks each, GOPs of 15 to 30, a scene cut in one picture of fifty, and
 in `rc_cut_activity` one in thirty of three times the content, which the
@@ -281,29 +290,29 @@ Verilator see the same streams.
 | Back-to-back slices of 64 macroblocks or more, not held by the two-picture rule | no gap | no gap in `rc/target_flow`; no gap for a first slice after a one-macroblock basic unit (`rc/slice_end`, `rc/target_unit_end`); a later slice of a picture after a one-macroblock unit waits up to 10 cycles (missed, see below) | `rc/target_flow`, `rc/slice_end`, `rc/target_unit_end` |
 | Statistics records, pictures of 64 macroblocks or more | no stall | no stall | `rc/target_flow` |
 | COMMIT, INIT and READ | at most 16 cycles | 6 cycles at most | every `rc/` test |
-| CBR long-run rate | within 3% | 0.2% to 0.8% (`rc/cbr_rate`), 0.2% to 1.2% (`rc/cut_activity`) | `rc/cbr_rate`, `rc/cut_activity` |
-| CBR one-second windows | within 15% | 8.9% to 20.4% in `rc/cbr_rate` (three of four streams missed), 9.7% to 19.2% in `rc/cut_activity` (two of four missed); in `make rc-rate`, 11 of 13 CBR streams missed on seeds 1 to 3, up to 45.8% | `rc/cbr_rate`, `rc/cut_activity`, `make rc-rate` |
+| CBR long-run rate | within 3% | 0.2% to 0.7% (`rc/cbr_rate`), 0.2% to 1.2% (`rc/cut_activity`) | `rc/cbr_rate`, `rc/cut_activity` |
+| CBR one-second windows | within 15% | 9.2% to 20.2% in `rc/cbr_rate` (three of four streams missed), 9.7% to 19.2% in `rc/cut_activity` (two of four missed); in `make rc-rate`, 11 of 13 CBR streams missed on seeds 1 to 3, up to 45.8% | `rc/cbr_rate`, `rc/cut_activity`, `make rc-rate` |
 | CBR underflow, and overflow once stuffing is added | none | none in `rc/cbr_rate`, `rc/cut_activity` and `rc/guard_cut`; in `make rc-rate`, two underflows on one stream of seed 1 (missed), none on seeds 2 and 3 | `rc/cbr_rate`, `rc/cut_activity`, `rc/guard_cut`, `make rc-rate` |
 | CPB guard on an unforeseen cut of three times the content, 1920x1080 I picture, basic units off, CPB at 30% | no underflow | no underflow, the guard decided 600 QP beats | `rc/guard_cut` |
 | VBR long-run rate | within 5% | 0.7% to 2.2% (Verilator 0.7% to 2.2%); at most 2.7% in `make rc-rate` on seeds 1 to 3 | `rc/vbr_rate`, `make rc-rate` |
 | VBR underflow at the peak rate | none | none | `rc/vbr_rate`, `make rc-rate` |
 | Constant QP | exact QPs | exact on every stream | `rc/cqp_exact` |
-| Through Akebia-EC: CBR long-run rate | within 3% | 0.44% (CAVLC), 0.87% (CABAC); 0.15% to 0.87% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
-| Through Akebia-EC: CBR one-second windows | within 15% | 12.0% (CAVLC), 11.9% (CABAC); 7.4% to 12.0% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: CBR long-run rate | within 3% | 0.51% (CAVLC), 0.87% (CABAC); 0.23% to 0.87% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: CBR one-second windows | within 15% | 13.6% (CAVLC), 11.3% (CABAC); 7.5% to 13.6% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: CBR underflow, and overflow once stuffing is added, from the NAL bytes | none | none, and every reported CPB and stuffing equal to the one from the NAL bytes | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
-| Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 1.36% (CAVLC), 1.88% (CABAC); 0.23% to 5.57% on seeds 1 to 3 (one miss); no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 1.20% (CAVLC), 1.67% (CABAC); 0.13% to 4.99% on seeds 1 to 3; no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
-| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +86.0 ps by the layout estimate; -47.5 ps by ideal clock (missed, see below); 76,660 cells, 31,507 um2 | `make synth-rc` |
-| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +137.5 ps (WC), worst hold +9.5 ps (BC), worst path between units +194.2 ps; 69,209 cells synthesized, 101,088 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
-| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): no answer from any power-up state, nor from reset after 50 minutes | `make pnr PNR_UNITS=akb_rc_top` |
-| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +49.4 ps (`akb_rc_fb`, WC), worst hold +11.8 ps (`akb_rc_bu`, BC); 0 DRC, 0 unrouted | `make pnr` |
+| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +0.0 ps by the layout estimate; -15.1 ps by ideal clock (missed, see below); 76,894 cells, 31,536 um2 | `make synth-rc` |
+| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +115.2 ps (WC), worst hold +8.6 ps (BC); worst path between instances +154.7 ps (setup, WC) and +8.6 ps (hold, BC); 69,959 cells synthesized, 104,353 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
+| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 56 minutes, when the checker's budget ran out | `make pnr PNR_UNITS=akb_rc_top` |
+| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +48.6 ps (`akb_rc_fb`, WC), worst hold +10.4 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved | `make pnr` |
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks) | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts, a rejected record closing its picture as aborted | proved | unbounded with 2 and 4 slices in flight | `make formal` |
-| Line and branch coverage of `rtl/rc` | 90% | 98.4% of lines, 96.9% of branches | `make coverage` |
-| Cover points of the test plan | all | all 73: the 30 cover properties of the test plan and the 43 bins of its three cover groups (`dv/rc/README.rst`) | `make coverage` |
+| Line and branch coverage of `rtl/rc` | 90% | 98.4% of lines, 97.1% of branches | `make coverage` |
+| Cover points of the test plan | all | all 78: the 35 cover properties of the test plan and the 43 bins of its three cover groups (`dv/rc/README.rst`) | `make coverage` |
 | Mutants | 30, at most two waived | 26 killed, M34 and M52 proved equivalent, M36 and M54 waived | `make mutants` |
 
 ### Known issues
@@ -318,7 +327,7 @@ Verilator see the same streams.
   a unit is not measured by a test. Closing the rest needs a second decision
   datapath.
 - One-second windows of CBR streams miss the 15% target in the engine's own
-  rate cases: three of four streams of `rc/cbr_rate` (20.4%, 16.7%, 15.7%),
+  rate cases: three of four streams of `rc/cbr_rate` (20.2%, 16.7%, 15.5%),
   two of four of `rc/cut_activity` (16.6%, 19.2%), and most CBR streams of
   `make rc-rate` (up to 31.4%, 23.4% and 45.8% on seeds 1 to 3), while every
   long-run rate holds within 1.2%. The worst windows follow scene cuts of 1.5
@@ -333,7 +342,7 @@ Verilator see the same streams.
   `rc/cut_activity`. The scenario was then made independent of the traffic's
   timing and its activity made to follow the cuts of `rc/cut_activity`, and
   the figures were taken again: the window miss stands, and these are its
-  best figures. Through Akebia-EC every CBR window holds within 12.0% on
+  best figures. Through Akebia-EC every CBR window holds within 13.6% on
   seeds 1 to 3.
 - `make rc-rate` seed 1 underflows twice on stream s7, on I pictures 18 and
   35 of 180 macroblocks after scene cuts (87,102 and 63,130 bits against
@@ -341,17 +350,16 @@ Verilator see the same streams.
   after its last QP, so every guard start of these pictures was decided with
   none of their records back, and the next plan saw none of picture 18's
   records and all of picture 35's only after the CPB had underflowed.
-- Through Akebia-EC, the VBR stream of `sys-rate/rate_cabac` seed 3 runs
-  5.57% over its rate (`make sys-long`), because its I pictures come in at
-  1.69 times their target. The model alone gives 4.69% on the same case.
-- Synthesis of the block misses the clock by 47.5 ps by ideal clock
-  (`make synth-rc`) on the completion step's CPB update, while the layout
-  estimate meets it by 86.0 ps, and the whole block's layout and every
-  unit's meet it at the slow corner.
+- Synthesis of the block misses the clock by 15.1 ps by ideal clock
+  (`make synth-rc`), on the chip enable of the AQ table's macros from the
+  read pointer of the basic-unit queue, and its layout estimate meets it with
+  nothing to spare (+0.0 ps). The whole block's layout and every unit's meet
+  the clock at the slow corner.
 - The routed netlist of the whole block (`akb_rc_top`, 129 streams) is not
-  proved equal to its RTL, so that entry fails `make pnr`. The equivalence
-  checker found no relation between the registers of the whole block from
-  any power-up state, and from reset it had no answer after 50 minutes. Each
+  proved equal to its RTL, so that entry fails `make pnr`. From reset the
+  equivalence checker found no relation between the registers of the whole
+  block before its budget of an hour ran out (3,028 registers without a
+  partner), and from any power-up state it gave no answer either. Each
   unit's routed netlist is proved, and the whole block's layout figures
   stand, but the netlist they describe still needs a passing proof. The
   routed netlists are not simulated, and the flow's sign-off DRC, LVS,
