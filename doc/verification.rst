@@ -890,10 +890,9 @@ zero clearing the sticky bits) were each reported as a failure. The context
 memory checker was tried once with its initialization moved to SliceQPY + 1,
 and it failed the first slice at ctxIdx 3.
 
-The last full run was ``.ci/run`` in a fresh clone with an empty ``HOME``,
-which ran ``make ci`` in 26 minutes (with the proof tasks of each ``.sby``
-file still one after the other; they now run side by side). Seed 1 was used
-throughout.
+The last full run was ``.ci/run`` in a fresh clone of the release 1.1.1
+sources with an empty ``HOME``, which ran ``make ci`` in about 31 minutes
+beside layout runs on the same machine. Seed 1 was used throughout.
 
 .. list-table::
    :header-rows: 1
@@ -905,7 +904,7 @@ throughout.
    * - ``lint`` (8) and ``elab`` (4), every shipped build
      - pass
      -
-   * - 4 unit testbenches, 86 of the 88 top-level runs, 70 ffmpeg checks
+   * - 4 unit testbenches, 89 of the 91 top-level runs, 72 ffmpeg checks
      - pass
      - ffmpeg decodes every stream without a message, and the
        reconstructable ones (CABAC included) match the reconstruction byte for
