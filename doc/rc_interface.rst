@@ -1070,7 +1070,8 @@ Reset
 
 The block has one clock and one reset. ``rst_ni`` asserts at once, and the
 reset synchronizer releases the block two rising edges of ``clk_i`` after
-``rst_ni`` rises. While the synchronized reset is asserted, every ``tready``
+``rst_ni`` rises, and ``pready_o`` rises one edge later, so an access whose
+access phase is the first cycle after the release takes one wait state. While the synchronized reset is asserted, every ``tready``
 and ``tvalid`` output, ``pready_o`` and ``irq_o`` are low, so no port accepts
 a transfer. Reset clears every control flop and every register to its reset
 value, empties every queue and forgets every stream: the stream tables keep
