@@ -15,6 +15,7 @@ rc/akb_rc_ctx_plan.sv
 rc/akb_rc_ctx_comp.sv
 rc/akb_rc_ctx_engine.sv
 rc/akb_rc_ctx.sv
+rc/akb_rc_bu_snap.sv
 rc/akb_rc_bu.sv
 rc/akb_rc_aq.sv
 rc/akb_rc_fb.sv

@@ -3,14 +3,11 @@
 // Dispatched slices are split into basic units one at a time, and the next
 // slice is taken in the cycle the last unit of the one before leaves. A first
 // slice takes its picture's plan, and a later slice takes the picture's
-// progress from a per-stream table, or straight from the flops when it
-// follows a slice of the same stream. Every basic unit after the picture's
-// first macroblock takes a snapshot of the feedback side and runs the QP
-// decision through a short multi-cycle datapath; the log and exp work that
-// does not need the snapshot overlaps the snapshot round trip. The CPB guard
-// runs its own projection beside the tolerance projection and solves for its
-// QP on a divider of its own, so all three results are ready in the last
-// step.
+// progress from a per-stream table, read while the slice waits at the head
+// of the slice queue, or straight from the flops when it follows a slice of
+// the same stream. The snapshot side works out ahead what each decision needs
+// of the feedback, so a decision is only the part that chains from the
+// previous unit's QP: four steps in CBR and VBR, none in constant QP.
 module akb_rc_bu
   import akb_rc_pkg::*;
 #(
@@ -48,14 +45,10 @@ module akb_rc_bu
   localparam int unsigned DiffW = QpW + 1;
   localparam int unsigned DeltaW = 17;
   localparam int unsigned SlopeW = 28;
-  localparam int unsigned WideLogW = LogW + 2;
-  localparam int unsigned StepQpW = QpW + 3;
-  localparam int unsigned LastStep = 9;
-  localparam int unsigned SnapStep = 2;
-  localparam int unsigned DivStep = 3;
-  localparam int unsigned TolStep = 8;
-  localparam int unsigned GuardW = 26;
-  localparam int unsigned GuardQuoW = 8;
+  localparam int unsigned WideLogW = BuLogW;
+  localparam int unsigned StepQpW = BuQpW;
+  localparam int unsigned GuardW = BuGuardW;
+  localparam int unsigned LastStep = 3;
   localparam logic [WidthW-1:0] GuardMin = WidthW'(32);
   localparam logic signed [DeltaW-1:0] DeltaScale = DeltaW'(683);
 
@@ -92,9 +85,8 @@ module akb_rc_bu
     logic                   unmet;
   } progress_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ST_IDLE,
-    ST_READ,
     ST_START,
     ST_DECIDE,
     ST_PUSH
@@ -108,6 +100,8 @@ module akb_rc_bu
   progress_t prog_q;
   progress_t prog_rdata;
   progress_t prog_write;
+  progress_t next_prog_q;
+  progress_t next_prog;
   logic [$bits(progress_t)-1:0] ram_rdata;
   logic last_valid_q;
   stream_t last_stream_q;
@@ -130,8 +124,10 @@ module akb_rc_bu
   logic handover;
   logic forward;
   logic read_needed;
-  logic read_ahead;
-  logic read_ahead_q;
+  logic next_ready;
+  logic next_read;
+  logic next_read_q;
+  logic next_valid_q;
   logic unit_last;
   logic resp_free;
   logic push;
@@ -140,34 +136,37 @@ module akb_rc_bu
   logic ram_we;
   logic [AddrW-1:0] ram_addr;
 
+  // snapshot side
+  logic more_after;
+  logic head_forward;
+  logic cur_later;
+  logic cur_want;
+  logic next_want;
+  rc_bu_pic_t cur_pic;
+  rc_bu_pic_t next_pic;
+  logic snap_hit;
+  logic snap_use;
+  rc_bu_snap_t snap_slot;
+  rc_bu_snap_t snap_q;
+  logic idle_snap;
+
   // decision datapath
-  logic [3:0] step_q;
-  logic snap_pending_q;
-  logic snap_wait_q;
-  logic snap_have_q;
-  logic snap_settled_q;
-  logic snap_answer;
-  logic [BitsW-1:0] snap_bits_q;
-  logic [PosW-1:0] snap_pos_q;
-  logic signed [MbW:0] rem_signed;
-  mb_count_t snap_mbs_q;
-  mb_count_t rem_q;
-  logic signed [DiffW-1:0] diff_q;
+  logic [1:0] step_q;
   logic signed [DeltaW-1:0] delta_q;
-  logic [13:0] log_rem;
-  logic [13:0] log_rem_q;
   logic signed [WideLogW-1:0] slope_q;
-  logic signed [WideLogW-1:0] base_q;
-  log_t ls_q;
+  log_t ls;
+  logic signed [GuardW-1:0] lgs;
+  log_t lgs_clamped;
   logic [31:0] exp_value;
   logic [31:0] exp_q;
+  logic [31:0] guard_exp_value;
+  logic [31:0] guard_exp_q;
   logic [ProjW-1:0] proj_q;
-  logic [13:0] log_proj;
-  logic [13:0] lp_q;
+  logic [ProjW-1:0] gproj;
+  logic [13:0] lp;
   logic over_q;
   logic signed [WideLogW-1:0] tol_hi;
   logic signed [WideLogW-1:0] tol_lo;
-  logic signed [StepQpW-1:0] q_raw_q;
   logic lp_above;
   logic lp_below;
   logic signed [StepQpW-1:0] q_up;
@@ -177,33 +176,7 @@ module akb_rc_bu
   qp_t q_clip;
   logic rate_mode;
   logic decided;
-
-  // CPB guard
-  logic signed [CpbW:0] room_q;
-  logic room_open_q;
-  logic [13:0] log_room;
-  logic [13:0] log_room_q;
-  logic [13:0] log_bits;
-  logic [13:0] log_bits_q;
-  logic [13:0] log_mbs;
-  logic [13:0] log_mbs_q;
-  logic row_back_q;
-  logic signed [GuardW-1:0] rate_model_q;
-  logic signed [GuardW-1:0] rate_seen;
-  logic signed [GuardW-1:0] rate_q;
-  logic signed [GuardW-1:0] lg0_q;
-  logic signed [GuardW-1:0] lgs;
-  log_t lgs_q;
-  logic [31:0] guard_exp_value;
-  logic [31:0] guard_exp_q;
-  logic [ProjW-1:0] gproj_q;
-  logic signed [GuardW-1:0] guard_bias_q;
-  logic signed [GuardW-1:0] guard_alpha;
-  logic guard_div_start;
-  logic signed [GuardW-1:0] guard_num;
-  logic [GuardQuoW-1:0] guard_quot;
-  logic guard_div_busy;
-  logic signed [StepQpW-1:0] guard_solved;
+  logic held;
   logic signed [StepQpW-1:0] guard_floor;
   logic signed [StepQpW-1:0] guard_q;
   logic guard_unmet;
@@ -224,26 +197,47 @@ module akb_rc_bu
   assign forward = last_valid_q && (last_stream_q == slice_i.req.stream);
   assign read_needed = slice_valid_i && !slice_i.error && !slice_i.req.first_slice && !forward;
 
-  // The ending slice writes the table in the handover cycle. A later slice
-  // of another stream therefore reads its progress a cycle ahead, while the
-  // last unit before it is decided or waits, and is taken only after such a
-  // read.
-  assign read_ahead = read_needed && unit_last && (decided || ((state_q == ST_PUSH) && !push));
-  assign slice_ready_o = (state_q == ST_IDLE) || (slice_end && (!read_needed || read_ahead_q));
+  // A later slice of another stream has its progress read while it waits at
+  // the head, in a cycle where the ending slice does not write the table.
+  assign next_read = read_needed && !next_valid_q && !next_read_q && !(slice_end && !slice_q.error);
+  assign next_ready = next_valid_q || next_read_q;
+  assign next_prog = next_read_q ? prog_rdata : next_prog_q;
+
+  assign slice_ready_o = ((state_q == ST_IDLE) || slice_end) && (!read_needed || next_ready);
   assign take = slice_valid_i && slice_ready_o;
   assign handover = take && (state_q == ST_PUSH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_read_q  <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else begin
+      next_read_q <= next_read;
+      if (take) begin
+        next_valid_q <= 1'b0;
+      end else if (next_read_q) begin
+        next_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_read_q) begin
+      next_prog_q <= prog_rdata;
+    end
+  end
 
   // progress table
   always_comb begin
     ram_en   = 1'b0;
     ram_we   = 1'b0;
     ram_addr = AddrW'(slice_i.req.stream);
-    if (read_ahead || (take && (state_q == ST_IDLE) && read_needed)) begin
-      ram_en = 1'b1;
-    end else if (slice_end && !slice_q.error) begin
+    if (slice_end && !slice_q.error) begin
       ram_en   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = AddrW'(slice_q.req.stream);
+    end else if (next_read) begin
+      ram_en = 1'b1;
     end
   end
 
@@ -330,6 +324,22 @@ module akb_rc_bu
     p.unmet         = s.plan.unmet;
     return p;
   endfunction
+
+  function automatic rc_bu_pic_t pic_of(progress_t p, stream_t stream);
+    rc_bu_pic_t pic;
+    pic.stream        = stream;
+    pic.pic_seq       = p.pic_seq;
+    pic.mode          = p.mode;
+    pic.pic_mbs       = p.pic_mbs;
+    pic.width         = p.width;
+    pic.upper_mb      = p.upper_mb;
+    pic.log_target_mb = p.log_target_mb;
+    pic.log_predicted = p.log_predicted;
+    pic.log_pic_mbs   = p.log_pic_mbs;
+    pic.alpha         = p.alpha;
+    pic.qp_base       = p.qp_base;
+    return pic;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A first slice needs no decision, so its first unit is sized from the
@@ -343,26 +353,22 @@ module akb_rc_bu
       state_q       <= ST_IDLE;
       last_valid_q  <= 1'b0;
       last_stream_q <= '0;
-      read_ahead_q  <= 1'b0;
     end else begin
-      read_ahead_q <= read_ahead;
-
       unique case (state_q)
         ST_IDLE: begin
           if (take) begin
-            if (slice_i.error || slice_i.req.first_slice) begin
-              state_q <= ST_PUSH;
-            end else if (forward) begin
-              state_q <= ST_START;
-            end else begin
-              state_q <= ST_READ;
-            end
+            state_q <= (slice_i.error || slice_i.req.first_slice) ? ST_PUSH : ST_START;
           end
         end
-        ST_READ:  state_q <= ST_START;
-        ST_START: state_q <= ST_DECIDE;
+        ST_START: begin
+          if (held) begin
+            state_q <= ST_PUSH;
+          end else if (snap_hit) begin
+            state_q <= ST_DECIDE;
+          end
+        end
         ST_DECIDE: begin
-          if (step_q == 4'(LastStep)) begin
+          if (step_q == 2'(LastStep)) begin
             state_q <= ST_PUSH;
           end
         end
@@ -401,8 +407,8 @@ module akb_rc_bu
     // later slice of the same stream picks up the last unit's update.
     if (take && slice_i.req.first_slice && !slice_i.error) begin
       prog_q <= plan_prog;
-    end else if ((handover && read_needed) || (state_q == ST_READ)) begin
-      prog_q <= prog_rdata;
+    end else if (take && read_needed) begin
+      prog_q <= next_prog;
     end else if (push && !slice_q.error) begin
       prog_q <= prog_write;
     end
@@ -418,98 +424,135 @@ module akb_rc_bu
 
     if (state_q == ST_START) begin
       unit_mbs_q <= unit_len;
-      unit_qp_q <= prog_q.qp_base;
-      unit_pos_q <= slice_q.plan.position;
+      unit_qp_q <= prog_q.qp_cur;
+      unit_pos_q <= snap_slot.position;
       unit_guard_start_q <= rate_mode && !first_unit_q && !bu_boundary;
       unit_guard_q <= 1'b0;
       unit_unmet_q <= 1'b0;
     end
 
     if (decided) begin
-      unit_qp_q <= rate_mode ? q_clip : prog_q.qp_cur;
-      unit_pos_q <= snap_pos_q;
-      unit_guard_q <= rate_mode && over_q;
-      unit_unmet_q <= rate_mode && over_q && guard_unmet;
+      unit_qp_q <= q_clip;
+      unit_pos_q <= snap_q.position;
+      unit_guard_q <= over_q;
+      unit_unmet_q <= over_q && guard_unmet;
     end
   end
 
-  // snapshot handshake
-  assign snap_valid_o = snap_pending_q;
-  assign snap_req_o   = '{stream: slice_q.req.stream, pic_seq: prog_q.pic_seq};
+  // snapshot side
+  // The picture being split wants a result while one of its decisions waits
+  // or more of them are to come, and a later slice at the head that follows
+  // a slice of another stream, or a first slice, has its picture's result
+  // worked out before it is taken.
+  assign more_after = (state_q == ST_START) ? (left_q != unit_len) : (left_q != unit_mbs_q);
+  assign head_forward = slice_valid_i && !slice_i.error && !slice_i.req.first_slice && forward;
+  assign cur_later = last_valid_q && ((state_q != ST_IDLE && !slice_q.error && more_after) || head_forward);
+  assign cur_want = (state_q == ST_START) || cur_later;
+  assign next_want = slice_valid_i && !slice_i.error && (slice_i.req.first_slice || (read_needed && next_valid_q));
+
+  assign cur_pic = pic_of(prog_q, last_stream_q);
+  assign next_pic = pic_of(slice_i.req.first_slice ? plan_prog : next_prog_q, slice_i.req.stream);
+  assign snap_use = (state_q == ST_START) && snap_hit;
+
+  akb_rc_bu_snap u_snap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cur_want_i   (cur_want),
+      .cur_refresh_i(cur_later),
+      .cur_i        (cur_pic),
+      .next_want_i  (next_want),
+      .next_i       (next_pic),
+      .next_first_i   (slice_i.req.first_slice),
+      .next_position_i(slice_i.plan.position),
+      .drop_i       (take && slice_i.req.first_slice),
+      .drop_stream_i(slice_i.req.stream),
+      .drop_keep_i  (slice_i.pic_seq),
+      .use_i        (snap_use),
+      .hit_o        (snap_hit),
+      .snap_o       (snap_slot),
+      .snap_valid_o (snap_valid_o),
+      .snap_ready_i (snap_ready_i),
+      .snap_req_o   (snap_req_o),
+      .snap_rvalid_i(snap_rvalid_i),
+      .snap_i       (snap_i),
+      .idle_o       (idle_snap)
+  );
+
+  // decision steps
+  // In constant QP the unit keeps qc and takes the snapshot's position as it
+  // leaves START.
+  assign rate_mode = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
+  assign held      = snap_use && !rate_mode;
+  assign decided   = (state_q == ST_DECIDE) && (step_q == 2'(LastStep));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snap_pending_q <= 1'b0;
-      snap_wait_q    <= 1'b0;
-      snap_have_q    <= 1'b0;
-      snap_settled_q <= 1'b0;
-      step_q         <= '0;
-    end else begin
-      snap_settled_q <= snap_have_q;
-      if (state_q == ST_START) begin
-        snap_pending_q <= 1'b1;
-        snap_have_q    <= 1'b0;
-        snap_settled_q <= 1'b0;
-        step_q         <= '0;
-      end else if (state_q == ST_DECIDE && (step_q != 4'(SnapStep) || snap_settled_q)) begin
-        step_q <= step_q + 4'd1;
-      end
-
-      if (snap_pending_q && snap_ready_i) begin
-        snap_pending_q <= 1'b0;
-        snap_wait_q    <= 1'b1;
-      end
-      if (snap_answer) begin
-        snap_wait_q <= 1'b0;
-        snap_have_q <= 1'b1;
-      end
+      step_q <= '0;
+    end else if (state_q == ST_START) begin
+      step_q <= '0;
+    end else if (state_q == ST_DECIDE) begin
+      step_q <= step_q + 2'd1;
     end
   end
-
-  // The answer may come in the cycle the request is taken.
-  assign snap_answer = snap_rvalid_i && (snap_wait_q || (snap_pending_q && snap_ready_i));
-
-  // The snapshot comes from the feedback unit through a long path, so the
-  // remaining count is taken a cycle after it and the decision waits for it.
-  always_ff @(posedge clk_i) begin
-    if (snap_answer) begin
-      snap_bits_q <= snap_i.bits;
-      snap_pos_q  <= snap_i.position;
-      snap_mbs_q  <= snap_i.mbs;
-    end
-    rem_q  <= (rem_signed < 1) ? MbW'(1) : MbW'(rem_signed);
-    room_q <= (CpbW + 1)'(prog_q.upper_mb) - (CpbW + 1)'($signed({1'b0, snap_bits_q}));
-  end
-
-  // decision steps
-  // Every macroblock whose record has not come back is still to be paid for.
-  assign rem_signed = $signed({1'b0, prog_q.pic_mbs}) - $signed({1'b0, snap_mbs_q});
-  assign rate_mode  = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
-  assign decided    = (state_q == ST_DECIDE) && (step_q == 4'(LastStep));
-
-  akb_rc_log2 #(
-      .IN_W(MbW)
-  ) u_log_rem (
-      .x_i  (rem_q),
-      .log_o(log_rem)
-  );
 
   akb_rc_exp2 u_exp (
-      .y_i    (ls_q),
+      .y_i    (ls),
       .value_o(exp_value)
+  );
+
+  akb_rc_exp2 u_guard_exp (
+      .y_i    (lgs_clamped),
+      .value_o(guard_exp_value)
   );
 
   akb_rc_log2 #(
       .IN_W(ProjW)
   ) u_log_proj (
       .x_i  (proj_q),
-      .log_o(log_proj)
+      .log_o(lp)
   );
+
+  assign ls = LogW'(snap_q.base - slope_q);
+  assign lgs = snap_q.lg0 - GuardW'(slope_q);
+
+  // EXP2 saturates from 32 * 256 up, and gives zero below zero
+  always_comb begin
+    if (lgs < 0) begin
+      lgs_clamped = '1;
+    end else if (lgs > GuardW'(8192)) begin
+      lgs_clamped = LogW'(8192);
+    end else begin
+      lgs_clamped = LogW'(lgs);
+    end
+  end
+
+  assign gproj = ProjW'(snap_q.bits) + ProjW'(guard_exp_q);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_START) begin
+      delta_q <= (DeltaW'(DiffW'(prog_q.qp_cur) - DiffW'(prog_q.qp_base)) * DeltaScale) >>> 4;
+      snap_q  <= snap_slot;
+    end
+    if (state_q == ST_DECIDE) begin
+      unique case (step_q)
+        2'd0: slope_q <= WideLogW'((SlopeW'(delta_q) * $signed({1'b0, prog_q.alpha})) >>> 8);
+        2'd1: begin
+          exp_q       <= exp_value;
+          guard_exp_q <= guard_exp_value;
+        end
+        2'd2: begin
+          proj_q <= ProjW'(snap_q.bits) + ProjW'(exp_q);
+          over_q <= $signed({1'b0, gproj}) > (ProjW + 1)'(prog_q.upper_mb);
+        end
+        default: ;
+      endcase
+    end
+  end
 
   assign tol_hi = WideLogW'(prog_q.log_target_mb) + WideLogW'($signed({1'b0, prog_q.bu_tol}));
   assign tol_lo = WideLogW'(prog_q.log_target_mb) - WideLogW'($signed({1'b0, prog_q.bu_tol}));
-  assign lp_above = $signed({8'd0, lp_q}) > tol_hi;
-  assign lp_below = $signed({8'd0, lp_q}) < tol_lo;
+  assign lp_above = $signed({8'd0, lp}) > tol_hi;
+  assign lp_below = $signed({8'd0, lp}) < tol_lo;
   assign q_up = StepQpW'(prog_q.qp_cur) + StepQpW'($signed({1'b0, prog_q.bu_step}));
   assign q_down = StepQpW'(prog_q.qp_cur) - StepQpW'($signed({1'b0, prog_q.bu_step}));
 
@@ -525,8 +568,23 @@ module akb_rc_bu
     end
   end
 
-  // The guard's QP comes straight from the divider in the last step.
-  assign q_pick = over_q ? guard_q : q_raw_q;
+  // CPB guard QP
+  // The snapshot side solved for the guard QP, so the last step only raises
+  // it to at least qc + 1.
+  assign guard_floor = StepQpW'(prog_q.qp_cur) + StepQpW'(1);
+
+  always_comb begin
+    if (!snap_q.room_open) begin
+      guard_q = StepQpW'(51);
+    end else if (snap_q.guard_qp < guard_floor) begin
+      guard_q = guard_floor;
+    end else begin
+      guard_q = snap_q.guard_qp;
+    end
+  end
+  assign guard_unmet = !snap_q.room_open || (guard_q > StepQpW'(prog_q.qp_hi));
+
+  assign q_pick = over_q ? guard_q : q_next;
 
   always_comb begin
     if (q_pick < StepQpW'(prog_q.qp_lo)) begin
@@ -538,146 +596,12 @@ module akb_rc_bu
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_START) begin
-      diff_q <= DiffW'(prog_q.qp_cur) - DiffW'(prog_q.qp_base);
-    end
-    if (state_q == ST_DECIDE) begin
-      unique case (step_q)
-        4'd0: delta_q <= (DeltaW'(diff_q) * DeltaScale) >>> 4;
-        4'd1: slope_q <= WideLogW'((SlopeW'(delta_q) * $signed({1'b0, prog_q.alpha})) >>> 8);
-        4'd2: log_rem_q <= log_rem;
-        4'd3: begin
-          base_q <= WideLogW'(prog_q.log_target_mb) + WideLogW'(log_rem_q) -
-              WideLogW'(prog_q.log_pic_mbs);
-        end
-        4'd4: ls_q <= LogW'(base_q - slope_q);
-        4'd5: exp_q <= exp_value;
-        4'd6: proj_q <= ProjW'(snap_bits_q) + ProjW'(exp_q);
-        4'd7: lp_q <= log_proj;
-        4'd8: q_raw_q <= q_next;
-        default: ;
-      endcase
-    end
-  end
-
-  // CPB guard projection
-  // The model's rate per macroblock, raised to the rate the returned records
-  // show once a row of them is back.
-  akb_rc_log2 #(
-      .IN_W(BitsW)
-  ) u_log_bits (
-      .x_i  (snap_bits_q),
-      .log_o(log_bits)
-  );
-
-  akb_rc_log2 #(
-      .IN_W(MbW)
-  ) u_log_mbs (
-      .x_i  (snap_mbs_q),
-      .log_o(log_mbs)
-  );
-
-  akb_rc_log2 #(
-      .IN_W(CpbW)
-  ) u_log_room (
-      .x_i  (CpbW'(room_q)),
-      .log_o(log_room)
-  );
-
-  akb_rc_exp2 u_guard_exp (
-      .y_i    (lgs_q),
-      .value_o(guard_exp_value)
-  );
-
-  assign rate_seen = $signed(GuardW'(log_bits_q)) - $signed(GuardW'(log_mbs_q));
-  assign lgs = lg0_q - GuardW'(slope_q);
-
-  always_ff @(posedge clk_i) begin
-    log_bits_q <= log_bits;
-    log_mbs_q  <= log_mbs;
-    row_back_q <= snap_mbs_q >= MbW'(prog_q.width);
-
-    if (state_q == ST_START) begin
-      rate_model_q <= GuardW'(prog_q.log_predicted) - GuardW'(prog_q.log_pic_mbs);
-      guard_bias_q <= (guard_alpha <<< 7) + guard_alpha - GuardW'(1);
-    end
-
-    if (state_q == ST_DECIDE) begin
-      unique case (step_q)
-        4'd2: begin
-          log_room_q  <= log_room;
-          room_open_q <= room_q > 0;
-          rate_q      <= (row_back_q && rate_seen > rate_model_q) ? rate_seen : rate_model_q;
-        end
-        4'd3: lg0_q <= rate_q + $signed(GuardW'(log_rem_q));
-        // EXP2 saturates from 32 * 256 up, and gives zero below zero
-        4'd4: begin
-          if (lgs < 0) begin
-            lgs_q <= '1;
-          end else if (lgs > GuardW'(8192)) begin
-            lgs_q <= LogW'(8192);
-          end else begin
-            lgs_q <= LogW'(lgs);
-          end
-        end
-        4'd5: guard_exp_q <= guard_exp_value;
-        4'd6: gproj_q <= ProjW'(snap_bits_q) + ProjW'(guard_exp_q);
-        4'd7: over_q <= $signed({1'b0, gproj_q}) > (ProjW + 1)'(prog_q.upper_mb);
-        default: ;
-      endcase
-    end
-  end
-
-  // CPB guard QP
-  // The divider gives DIVC(6 * y, alpha) + 128 as the floor of
-  // (6 * y + 129 * alpha - 1) / alpha, so the clamp of DIVC becomes the
-  // divider's own floor at zero and saturation at 255. The numerator is
-  // formed from the step 2 registers to start the divider a step early.
-  assign guard_alpha = GuardW'($signed({1'b0, prog_q.alpha}));
-  assign guard_div_start = (state_q == ST_DECIDE) && (step_q == 4'(DivStep)) && rate_mode;
-
-  always_comb begin
-    logic signed [GuardW-1:0] y;
-    y = rate_q + $signed(GuardW'(log_rem_q)) - $signed(GuardW'(log_room_q));
-    guard_num = (y <<< 2) + (y <<< 1) + guard_bias_q;
-  end
-
-  akb_rc_div #(
-      .DIV_NUM_W(GuardW),
-      .DIV_DEN_W(10),
-      .DIV_QUO_W(GuardQuoW)
-  ) u_guard_div (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(guard_div_start),
-      .long_i (1'b1),
-      .num_i  (guard_num),
-      .den_i  (prog_q.alpha),
-      .quot_o (guard_quot),
-      .busy_o (guard_div_busy)
-  );
-
-  assign guard_solved = StepQpW'(prog_q.qp_base) + $signed({2'b00, guard_quot}) - StepQpW'(128);
-  assign guard_floor  = StepQpW'(prog_q.qp_cur) + StepQpW'(1);
-
-  always_comb begin
-    if (!room_open_q) begin
-      guard_q = StepQpW'(51);
-    end else if (guard_solved < guard_floor) begin
-      guard_q = guard_floor;
-    end else begin
-      guard_q = guard_solved;
-    end
-  end
-  assign guard_unmet = !room_open_q || (guard_q > StepQpW'(prog_q.qp_hi));
-
   // unmet guard error
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      err_q.valid  <= decided && rate_mode && over_q && guard_unmet;
+      err_q.valid  <= decided && over_q && guard_unmet;
       err_q.code   <= ERR_BOUND_UNMET;
       err_q.stream <= slice_q.req.stream;
     end
@@ -760,20 +684,19 @@ module akb_rc_bu
   assign resp_valid_o = resp_valid_q;
   assign resp_o = resp_q;
 
-  assign idle_o = (state_q == ST_IDLE) && !resp_valid_q;
+  assign idle_o = (state_q == ST_IDLE) && !resp_valid_q && idle_snap;
 
   // checks
   /* verilator lint_off SYNCASYNCNET */
   `AKB_ASSERT_HANDSHAKE(a_bu, bu_valid_o, bu_ready_i, bu_o, clk_i, rst_ni)
   `AKB_ASSERT_HANDSHAKE(a_resp, resp_valid_o, resp_ready_i, resp_o, clk_i, rst_ni)
-  `AKB_ASSERT_HANDSHAKE(a_snap, snap_valid_o, snap_ready_i, snap_req_o, clk_i, rst_ni)
-  `AKB_ASSERT(a_one_snapshot, snap_rvalid_i |-> snap_answer, clk_i, rst_ni)
   `AKB_ASSERT(
       a_unit_fits,
       (state_q == ST_PUSH) && !slice_q.error |-> (unit_mbs_q != '0) && (unit_mbs_q <= left_q),
       clk_i, rst_ni)
-  `AKB_ASSERT(a_decision_bound, (state_q == ST_DECIDE) |-> (step_q <= 4'(LastStep)), clk_i, rst_ni)
-  `AKB_ASSERT(a_guard_quotient_ready, decided && rate_mode |-> !guard_div_busy, clk_i, rst_ni)
+  `AKB_ASSERT(a_decision_rate_mode, (state_q == ST_DECIDE) |-> rate_mode, clk_i, rst_ni)
+  `AKB_ASSERT(a_decision_picture, snap_use |-> (slice_q.req.stream == last_stream_q) && !slice_q.error, clk_i,
+              rst_ni)
   `AKB_ASSERT(
       a_unit_qp_range,
       bu_valid_o && !slice_q.error && rate_mode |-> (bu_o.qp >= prog_q.qp_lo) && (bu_o.qp <= prog_q.qp_hi),
@@ -781,8 +704,8 @@ module akb_rc_bu
 
   // slice handover
   `AKB_ASSERT(a_take_at_slice_end, take && (state_q != ST_IDLE) |-> slice_end, clk_i, rst_ni)
-  `AKB_ASSERT(a_take_after_read, handover && read_needed |-> read_ahead_q, clk_i, rst_ni)
-  `AKB_ASSERT(a_read_ahead_alone, read_ahead |-> !ram_we, clk_i, rst_ni)
+  `AKB_ASSERT(a_take_after_read, take && read_needed |-> next_ready, clk_i, rst_ni)
+  `AKB_ASSERT(a_read_alone, next_read |-> !ram_we, clk_i, rst_ni)
   `AKB_ASSERT(a_resp_not_lost, push && first_unit_q && resp_valid_q |-> resp_ready_i, clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
@@ -791,9 +714,8 @@ module akb_rc_bu
   // outcome of each decision
   logic tolerance;
   logic guarded;
-  assign tolerance = (state_q == ST_DECIDE) && (step_q == 4'(TolStep)) && rate_mode && !over_q &&
-      !unit_guard_start_q;
-  assign guarded = decided && rate_mode && over_q;
+  assign tolerance = decided && !over_q && !unit_guard_start_q;
+  assign guarded = decided && over_q;
 
   /* verilator lint_off SYNCASYNCNET */
   `AKB_COVER(c_bu_hold, tolerance && !lp_above && !lp_below, clk_i, rst_ni)
@@ -802,6 +724,8 @@ module akb_rc_bu
   `AKB_COVER(c_bu_guard, guarded, clk_i, rst_ni)
   `AKB_COVER(c_bu_guard_unmet, guarded && guard_unmet, clk_i, rst_ni)
   `AKB_COVER(c_bu_guard_start, decided && unit_guard_start_q, clk_i, rst_ni)
+  `AKB_COVER(c_bu_held, held, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_wait, (state_q == ST_START) && !snap_hit, clk_i, rst_ni)
 
   // slices that follow without a bubble
   logic after_one;

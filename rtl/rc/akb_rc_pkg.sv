@@ -410,6 +410,35 @@ package akb_rc_pkg;
     logic [PosW-1:0]  position;
   } rc_snap_t;
 
+  // what a basic-unit decision needs of its picture's snapshot, and the
+  // picture constants it is worked out with, inside akb_rc_bu
+  localparam int unsigned BuLogW = LogW + 2;
+  localparam int unsigned BuGuardW = 26;
+  localparam int unsigned BuQpW = QpW + 3;
+
+  typedef struct packed {
+    stream_t                stream;
+    pic_seq_t               pic_seq;
+    rc_mode_e               mode;
+    mb_count_t              pic_mbs;
+    logic [WidthW-1:0]      width;
+    logic signed [CpbW-1:0] upper_mb;
+    log_t                   log_target_mb;
+    log_t                   log_predicted;
+    log_t                   log_pic_mbs;
+    logic [9:0]             alpha;
+    qp_t                    qp_base;
+  } rc_bu_pic_t;
+
+  typedef struct packed {
+    logic [PosW-1:0]             position;
+    logic [BitsW-1:0]            bits;
+    logic signed [BuLogW-1:0]    base;       // LOG2(Tbu) + LOG2(rem) - LOG2(pic_mbs)
+    logic signed [BuGuardW-1:0]  lg0;
+    logic                        room_open;
+    logic signed [BuQpW-1:0]     guard_qp;   // qb + DIVC(6 * (lg0 - LOG2(room)), alpha)
+  } rc_bu_snap_t;
+
   // completion job, akb_rc_fb -> akb_rc_ctx
   typedef struct packed {
     stream_t                  stream;
