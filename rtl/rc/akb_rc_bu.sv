@@ -48,6 +48,7 @@ module akb_rc_bu
   localparam int unsigned WideLogW = BuLogW;
   localparam int unsigned StepQpW = BuQpW;
   localparam int unsigned GuardW = BuGuardW;
+  localparam int unsigned SnapStep = 1;
   localparam int unsigned LastStep = 3;
   localparam logic [WidthW-1:0] GuardMin = WidthW'(32);
   localparam logic signed [DeltaW-1:0] DeltaScale = DeltaW'(683);
@@ -147,7 +148,10 @@ module akb_rc_bu
   logic snap_hit;
   logic snap_use;
   rc_bu_snap_t snap_slot;
-  rc_bu_snap_t snap_q;
+  logic [PosW-1:0] snap_pos_q;
+  logic [BitsW-1:0] snap_bits_q;
+  logic snap_room_open_q;
+  logic signed [StepQpW-1:0] snap_guard_qp_q;
   logic idle_snap;
 
   // decision datapath
@@ -363,7 +367,7 @@ module akb_rc_bu
         ST_START: begin
           if (held) begin
             state_q <= ST_PUSH;
-          end else if (snap_hit) begin
+          end else if (rate_mode) begin
             state_q <= ST_DECIDE;
           end
         end
@@ -433,7 +437,7 @@ module akb_rc_bu
 
     if (decided) begin
       unit_qp_q <= q_clip;
-      unit_pos_q <= snap_q.position;
+      unit_pos_q <= snap_pos_q;
       unit_guard_q <= over_q;
       unit_unmet_q <= over_q && guard_unmet;
     end
@@ -447,12 +451,13 @@ module akb_rc_bu
   assign more_after = (state_q == ST_START) ? (left_q != unit_len) : (left_q != unit_mbs_q);
   assign head_forward = slice_valid_i && !slice_i.error && !slice_i.req.first_slice && forward;
   assign cur_later = last_valid_q && ((state_q != ST_IDLE && !slice_q.error && more_after) || head_forward);
-  assign cur_want = (state_q == ST_START) || cur_later;
-  assign next_want = slice_valid_i && !slice_i.error && (slice_i.req.first_slice || (read_needed && next_valid_q));
+  assign cur_want = (state_q == ST_START) || (state_q == ST_DECIDE) || cur_later;
+  assign next_want = slice_valid_i && !slice_i.error && (slice_i.req.first_slice || (read_needed && next_ready));
 
   assign cur_pic = pic_of(prog_q, last_stream_q);
-  assign next_pic = pic_of(slice_i.req.first_slice ? plan_prog : next_prog_q, slice_i.req.stream);
-  assign snap_use = (state_q == ST_START) && snap_hit;
+  assign next_pic = pic_of(slice_i.req.first_slice ? plan_prog : next_prog, slice_i.req.stream);
+  assign snap_use = snap_hit && (((state_q == ST_START) && !rate_mode) ||
+                                 ((state_q == ST_DECIDE) && (step_q == 2'(SnapStep))));
 
   akb_rc_bu_snap u_snap (
       .clk_i        (clk_i),
@@ -480,7 +485,8 @@ module akb_rc_bu
 
   // decision steps
   // In constant QP the unit keeps qc and takes the snapshot's position as it
-  // leaves START.
+  // leaves START. In CBR and VBR the slope does not need the snapshot, so a
+  // decision waits for its picture's result only in the step that uses it.
   assign rate_mode = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
   assign held      = snap_use && !rate_mode;
   assign decided   = (state_q == ST_DECIDE) && (step_q == 2'(LastStep));
@@ -490,7 +496,7 @@ module akb_rc_bu
       step_q <= '0;
     end else if (state_q == ST_START) begin
       step_q <= '0;
-    end else if (state_q == ST_DECIDE) begin
+    end else if ((state_q == ST_DECIDE) && (step_q != 2'(SnapStep) || snap_hit)) begin
       step_q <= step_q + 2'd1;
     end
   end
@@ -512,8 +518,8 @@ module akb_rc_bu
       .log_o(lp)
   );
 
-  assign ls = LogW'(snap_q.base - slope_q);
-  assign lgs = snap_q.lg0 - GuardW'(slope_q);
+  assign ls = LogW'(snap_slot.base - slope_q);
+  assign lgs = snap_slot.lg0 - GuardW'(slope_q);
 
   // EXP2 saturates from 32 * 256 up, and gives zero below zero
   always_comb begin
@@ -526,12 +532,17 @@ module akb_rc_bu
     end
   end
 
-  assign gproj = ProjW'(snap_q.bits) + ProjW'(guard_exp_q);
+  assign gproj = ProjW'(snap_bits_q) + ProjW'(guard_exp_q);
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_START) begin
       delta_q <= (DeltaW'(DiffW'(prog_q.qp_cur) - DiffW'(prog_q.qp_base)) * DeltaScale) >>> 4;
-      snap_q  <= snap_slot;
+    end
+    if (snap_use) begin
+      snap_pos_q       <= snap_slot.position;
+      snap_bits_q      <= snap_slot.bits;
+      snap_room_open_q <= snap_slot.room_open;
+      snap_guard_qp_q  <= snap_slot.guard_qp;
     end
     if (state_q == ST_DECIDE) begin
       unique case (step_q)
@@ -541,7 +552,7 @@ module akb_rc_bu
           guard_exp_q <= guard_exp_value;
         end
         2'd2: begin
-          proj_q <= ProjW'(snap_q.bits) + ProjW'(exp_q);
+          proj_q <= ProjW'(snap_bits_q) + ProjW'(exp_q);
           over_q <= $signed({1'b0, gproj}) > (ProjW + 1)'(prog_q.upper_mb);
         end
         default: ;
@@ -574,15 +585,15 @@ module akb_rc_bu
   assign guard_floor = StepQpW'(prog_q.qp_cur) + StepQpW'(1);
 
   always_comb begin
-    if (!snap_q.room_open) begin
+    if (!snap_room_open_q) begin
       guard_q = StepQpW'(51);
-    end else if (snap_q.guard_qp < guard_floor) begin
+    end else if (snap_guard_qp_q < guard_floor) begin
       guard_q = guard_floor;
     end else begin
-      guard_q = snap_q.guard_qp;
+      guard_q = snap_guard_qp_q;
     end
   end
-  assign guard_unmet = !snap_q.room_open || (guard_q > StepQpW'(prog_q.qp_hi));
+  assign guard_unmet = !snap_room_open_q || (guard_q > StepQpW'(prog_q.qp_hi));
 
   assign q_pick = over_q ? guard_q : q_next;
 
@@ -725,7 +736,7 @@ module akb_rc_bu
   `AKB_COVER(c_bu_guard_unmet, guarded && guard_unmet, clk_i, rst_ni)
   `AKB_COVER(c_bu_guard_start, decided && unit_guard_start_q, clk_i, rst_ni)
   `AKB_COVER(c_bu_held, held, clk_i, rst_ni)
-  `AKB_COVER(c_bu_snap_wait, (state_q == ST_START) && !snap_hit, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_wait, (state_q == ST_DECIDE) && (step_q == 2'(SnapStep)) && !snap_hit, clk_i, rst_ni)
 
   // slices that follow without a bubble
   logic after_one;
