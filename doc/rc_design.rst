@@ -48,8 +48,8 @@ Units
        (``akb_rc_ctx_plan``, ``akb_rc_ctx_comp``), and the shared LOG2, EXP2,
        multiplier and divider (``akb_rc_ctx_math``)
    * - ``akb_rc_bu``
-     - Basic-unit partition, snapshots and decisions, the per-stream
-       progress table, slice responses
+     - Basic-unit partition and decisions, the snapshot side
+       (``akb_rc_bu_snap``), the per-stream progress table, slice responses
    * - ``akb_rc_aq``
      - Macroblock QPs from activity and ROI, the per-stream AQ table
        (previous picture mean, running picture sums), the issue sums of each
@@ -198,13 +198,49 @@ that wait holds a request, because they may be what releases it.
 Basic-unit control
 ------------------
 
-``akb_rc_bu`` holds one slice at a time and decides its units in order. A
-unit's decision starts in the cycle after the unit before it enters the
-basic-unit queue, so while the queue has room and the snapshot is answered
-without waiting, decided units enter it 15 cycles apart. The next slice is
-taken from the slice queue in the cycle the current slice's last unit enters
-the basic-unit queue. What the next slice needs before its first unit can
-leave depends on its kind:
+``akb_rc_bu`` holds one slice at a time and decides its units in order. Its
+snapshot side (``akb_rc_bu_snap``) takes the feedback snapshots and works out
+everything a decision needs that does not depend on the previous unit's QP:
+``LOG2(rem)``, the projection base ``ls0``, the guard's ``lg0``, whether
+there is room under ``Umb``, and the guard QP ``qb + DIVC(...)`` from its own
+divider. What is left for the decision itself is the chain from ``qc``: the
+slope, both EXP2 projections, the guard compare, LOG2 of the projection, the
+tolerance steps and the clip, in four registered steps. A unit's decision
+starts in the cycle after the unit before it enters the basic-unit queue, so
+in CBR and VBR decided units enter the queue six cycles apart, and in
+constant QP, where the decision keeps ``qc`` and needs only a snapshot
+position, two cycles apart.
+
+The snapshot side keeps two results, each tagged with its stream and
+picture. A decision waits in its second step until its picture has a result,
+takes the newest one and marks it taken. A taken result is worked out again
+from a new snapshot while more decisions of its picture are to come, so a
+decision never waits for the snapshot round trip once its picture has a
+result, and two decisions can share a snapshot when they come close
+together. The reported position names the snapshot each one used, which is
+all the model needs. A result can be used 14 cycles after its work starts:
+the request goes out in the next cycle, the answer comes three cycles after
+it is taken, the logs and the guard rate take three more, and the guard's
+divider six. The snapshot side picks its work in this order:
+
+#. the picture being split, when one of its decisions waits or more are to
+   come and it has no result
+#. the picture of the slice at the head of the slice queue, when that is a
+   first slice, or a later slice that follows a slice of another stream
+#. a new snapshot for the picture being split, when its result was taken and
+   more of its decisions are to come
+
+A first slice's picture has had no QP issued, so no record of it can have
+come back. Its first result is worked out from the empty snapshot at the
+plan's position, without a request to the feedback unit, and can be used
+ten cycles after its work starts, which is the cycle the slice reaches the
+head when the snapshot side is free. When a first slice of a stream is
+taken, results and work of that stream's older pictures are dropped, because
+the two-bit picture number comes round again after four pictures.
+
+The next slice is taken from the slice queue in the cycle the current
+slice's last unit enters the basic-unit queue. What it needs before its
+first unit can leave depends on its kind:
 
 .. list-table::
    :header-rows: 1
@@ -222,38 +258,32 @@ leave depends on its kind:
      - the flops, as that slice's last unit updated them
      - after a decision that starts in the cycle after the take
    * - later slice of another stream
-     - the progress table, read in the cycle before the take
+     - the progress table, read while the slice waits at the head
      - after a decision that starts in the cycle after the take
 
-For example, take a CBR I picture of 65 macroblocks in units of 8, followed by
-a picture of 100 macroblocks of another stream. The last unit is macroblock
-64 alone. It is decided in cycle t and enters the queue in t+1, where the
-second picture is taken, and the second picture's first unit enters the
-queue in t+2. Both units reach ``mbqp_axis`` nine cycles after they enter the
-queue, so the second picture's first QP beat follows the single beat of the
-last unit directly.
-
 An ending slice without error writes its progress to the table in the cycle
-of the take, which leaves no port for a later slice of another stream. We
-therefore read that slice's word in every cycle where the last unit before it
-is decided or waits for room in the queue, and take the slice only after
-such a read. A slice that reaches the head of the slice queue too late for
-that is taken in the next cycle and reads the table then.
+of the take. A later slice of another stream therefore has its word read in
+an earlier cycle, while it waits at the head, and is taken only after that
+read. The read also gives the snapshot side the picture constants it needs
+to work out the slice's result before the take. A slice that reaches the
+head while the unit is idle is read in that cycle and taken in the next.
+
+For example, take two pictures of 130 macroblocks of one stream in CBR, each
+in two slices of 65, with units of 8. The first slice's last unit is
+macroblock 64 alone. The units before it were decided six cycles apart while
+their beats took eight, so the queue holds several units when that one is
+decided. The later slice shares the picture, and so its result, and its
+first unit enters the queue six cycles after the one-macroblock unit, while
+earlier beats are still queued, so its first QP beat follows the single beat
+of the last unit directly. With units under about eight macroblocks in CBR
+and VBR, or under two in constant QP, the decisions cannot keep ahead of the
+beats, and units inside a slice and a later slice's first unit can then
+wait for their decision.
 
 The unit keeps one slice QP response at a time for the request unit's
 response queue. The next slice's first unit may go out in the cycle that
 response leaves, so two slices of one unit each can also follow each other
 in consecutive cycles.
-
-A later slice's first unit still needs its decision on the one datapath, and
-that decision can only start after the last unit of the slice before has
-been decided. Its first QP beat follows without a gap when the beats still
-queued at that moment take at least a decision to issue. After a last unit
-of one or two macroblocks there are usually fewer, and the beat then waits
-for its decision as a unit inside a slice does. With units of 16, for
-instance, the 16 beats before a one-macroblock last unit cover that unit's
-decision but not the next slice's, so the next slice's first beat comes
-late unless earlier units are still queued.
 
 Timing plan
 -----------
@@ -262,29 +292,28 @@ The clock is 480 MHz (2.08 ns). LOG2 and EXP2 are a leading-one search, a
 shift and a 64-entry table, each given a register stage on both sides by its
 user. The engine has one pipelined multiplier and a radix-4 sequential
 divider for ``DIVR`` and the mean QP, whose quotients are short. Basic-unit
-decisions are a chain of registered steps, and the snapshot they wait for
-is caught in one cycle and added up in the next. The decision then takes the
-remaining macroblock count from the caught snapshot a cycle later, because
-the snapshot's macroblock count reaches it from the in-flight queue through
-the feedback unit. The in-flight queue is in
+decisions are a chain of four registered steps, and the snapshot side
+catches each snapshot in one cycle and takes the remaining macroblock count
+from it a cycle later, because the snapshot's macroblock count reaches it
+from the in-flight queue through the feedback unit. The in-flight queue is in
 flops, and the feedback unit registers the match of a record against all
 entries before it acts on it. The register block registers counter writes,
 and a two-entry queue keeps ``mbqp_axis_tready_i`` out of the AQ unit's
 stall.
 
-The CPB guard runs beside the tolerance projection in ``akb_rc_bu`` and adds
-no cycle to a decision. A cycle after the snapshot is caught, we register the
-room under ``Umb`` and the logs of the snapshot's bits and macroblock count.
-The step that takes the log of the remaining count also picks the guard's
-rate: the model's rate per macroblock, or the rate of the returned records
-once a row of them is back. In the next step the DIVC numerator goes into the
-guard's own divider, whose quotient is ready six cycles later, in the
-decision's last step. The guard's projection uses a second EXP2 and a 40-bit
-sum in the same steps as the tolerance projection, and the last step picks
-the guard QP, raises it to at least ``qc + 1`` and clips it in one cycle.
-Guard starts are counted down like ``bu_size`` boundaries, by a second
-counter in the progress word. Decisions can run ahead of the QP beats only
-as far as the basic-unit queue (four entries) and the AQ unit's stages
+The CPB guard runs beside the tolerance projection and adds no step to a
+decision. A cycle after the snapshot is caught, the snapshot side registers
+the room under ``Umb`` and the logs of the snapshot's bits and macroblock
+count. The step that takes the log of the remaining count also picks the
+guard's rate: the model's rate per macroblock, or the rate of the returned
+records once a row of them is back. In the next step the DIVC numerator goes
+into the guard's divider, whose quotient is ready six cycles later and goes
+into the result. In the decision, the guard's projection uses a second EXP2
+and a 40-bit sum in the same steps as the tolerance projection, and the last
+step picks the guard QP, raises it to at least ``qc + 1`` and clips it in one
+cycle. Guard starts are counted down like ``bu_size`` boundaries, by a
+second counter in the progress word. Decisions can run ahead of the QP beats
+only as far as the basic-unit queue (four entries) and the AQ unit's stages
 allow, so a guard decision works from a snapshot at most a few guard
 intervals older than its first macroblock.
 
@@ -303,7 +332,7 @@ Budgets (measured figures are in the README):
      - 40 cycles (40 by the engine's schedule, 36 steps)
    * - completion job
      - 40 cycles (28)
-   * - basic-unit decision, snapshot included
-     - 16 cycles (14 at most at the port in ``rc/target_latency``)
+   * - basic-unit decision, snapshot side included
+     - 16 cycles (8 at most at the port in ``rc/target_latency``)
    * - slice QP after its request beat
-     - 128 cycles (49 in ``rc/target_latency``)
+     - 128 cycles (48 in ``rc/target_latency``)

@@ -394,7 +394,10 @@ takes the base QP. Every other basic unit starts with a decision: it takes a
 snapshot of the feedback side and computes its QP from the previous basic
 unit's QP, as given below. Decisions are made in order, and may run ahead of
 the activity beats, so a snapshot can be taken before the macroblocks before
-it have been issued; the reported position says when.
+it have been issued; the reported position says when. A snapshot can also be
+taken before the decision that uses it, and decisions of one picture may
+share one, so two decisions can report the same position, and a decision may
+report an earlier position than a decision of another picture before it.
 
 Macroblock QPs. Each activity beat of a slice gets one QP beat, in order.
 The beat's basic unit is the one that covers its index in the slice. Beats
