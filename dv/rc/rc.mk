@@ -70,6 +70,7 @@ $(call rc_add,target_flow,rc_target_flow,targets,)
 $(call rc_add,target_latency,rc_target_latency,targets,)
 $(call rc_add,target_unit_end,rc_target_unit_end,targets,)
 $(call rc_add,slice_end,rc_slice_end,slice_end,)
+$(call rc_add,later_slice_gap,rc_later_slice_gap,later_slice_gap,)
 
 # counters against their port events
 $(call rc_add,counter_timing,rc_counter_timing,counter_timing,)

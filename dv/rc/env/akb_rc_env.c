@@ -508,6 +508,44 @@ static uint32_t make_act(rc_random *r, double level, int roi_rate, int bit_depth
     return (uint32_t)activity | (uint32_t)mode << 16 | (uint32_t)(roi & 127) << 18;
 }
 
+/* A slice of slice_mbs macroblocks that leaves the later slices of the
+   picture a size in the same range where it can */
+static int sized_share(rc_random *r, int left, int later)
+{
+    int lo, hi, most = left - later;
+    case_range("slice_mbs", 1, most, &lo, &hi);
+    if (lo < left - later * hi) lo = left - later * hi;
+    if (hi > left - later * lo) hi = left - later * lo;
+    lo = clampi(lo, 1, most);
+    hi = clampi(hi, 1, most);
+    if (lo > hi) return clampi(left / (later + 1), 1, most);
+    return rng_range(r, lo, hi);
+}
+
+/* Move the slice end so that its last basic unit holds one of the counts
+   in slice_last_unit. Ends that keep the share inside slice_mbs are taken
+   first, then the end nearest the share. */
+static int short_tail_share(rc_random *r, int unit, int first, int share, int left, int later)
+{
+    char word[32];
+    int count, most = left - later, lo = 1, hi = most, picked = 0, nearest = 0, seen = 0;
+    if (!case_pick(r, "slice_last_unit", "1", word, sizeof word)) return share;
+    count = clampi(atoi(word), 1, unit);
+    if (case_value("slice_mbs")) {
+        case_range("slice_mbs", 1, most, &lo, &hi);
+        lo = clampi(lo, 1, most);
+        hi = clampi(hi, lo, most);
+    }
+
+    /* the last unit starts on a multiple of the unit inside the slice */
+    for (int start = (first / unit + 1) * unit; start + count - first <= most; start += unit) {
+        int size = start + count - first;
+        if (size >= lo && size <= hi && rng_range(r, 0, seen++) == 0) picked = size;
+        if (nearest == 0 || abs(size - share) < abs(nearest - share)) nearest = size;
+    }
+    return picked ? picked : nearest ? nearest : share;
+}
+
 static void start_picture(rc_stream *st)
 {
     rc_random *r = &st->random;
@@ -546,9 +584,18 @@ static void start_picture(rc_stream *st)
     st->slice_count = malloc(sizeof(int) * slices);
     {
         int left = n, unit = case_int("slice_ends_on_unit", 0) ? st->cfg.bu_size : 0;
+        int sized = case_value("slice_mbs") != NULL;
+        int tail = case_value("slice_last_unit") != NULL && st->cfg.bu_size > 0;
+        if (tail) unit = 0;
         for (int i = 0; i < slices; i++) {
-            int share = i == slices - 1 ? left : rng_range(r, 1, left - (slices - 1 - i));
-            if (i < slices - 1 && rng_pct(r, 50)) share = clampi(left / (slices - i), 1, left - (slices - 1 - i));
+            int share;
+            if (sized && i < slices - 1) {
+                share = sized_share(r, left, slices - 1 - i);
+            } else {
+                share = i == slices - 1 ? left : rng_range(r, 1, left - (slices - 1 - i));
+                if (i < slices - 1 && rng_pct(r, 50)) share = clampi(left / (slices - i), 1, left - (slices - 1 - i));
+            }
+            if (tail && i < slices - 1) share = short_tail_share(r, st->cfg.bu_size, n - left, share, left, slices - 1 - i);
 
             /* move the slice's last macroblock onto a unit start, so that its
                last basic unit is one macroblock */
@@ -1037,19 +1084,24 @@ void rc_env_reset(void)
     push_initial_commits();
 }
 
+/* the slice of a request action joins the ring when the request is handed out */
+static void hand_out(rc_action *a)
+{
+    rc_slice *s = a->slice;
+    if (!s) return;
+    memcpy(a->data, s->req, sizeof s->req);
+    if (s->env_stream >= 0) streams[s->env_stream].live++;
+    untaken_per_stream[s->stream]++;
+    slice_push(s);
+    a->slice = NULL;
+}
+
 int rc_env_next_action(uint32_t *data, uint32_t *cfg, int *arg0, int *arg1)
 {
     rc_action *a;
     if (action_count == 0) plan_actions();
     a = &actions[action_head];
-    if (a->slice) {
-        rc_slice *s = a->slice;
-        memcpy(a->data, s->req, sizeof s->req);
-        if (s->env_stream >= 0) streams[s->env_stream].live++;
-        untaken_per_stream[s->stream]++;
-        slice_push(s);
-        a->slice = NULL;
-    }
+    hand_out(a);
     memcpy(data, a->data, sizeof a->data);
     memcpy(cfg, a->cfg, sizeof a->cfg);
     *arg0 = a->arg0;
@@ -1114,11 +1166,22 @@ void rc_env_cmd_done(int op, int stream, int refused)
     if (op == RC_OP_FLUSH_ALL) drop_records(-1);
 }
 
+/* With act_ahead set, the activity of a request goes out as soon as the
+   request is next in line, before the block has taken it. */
 int rc_env_next_act(uint32_t *act, unsigned char *last)
 {
     rc_slice *s;
-    while (act_seq < taken_seq && slice_at(act_seq)->act_sent == slice_at(act_seq)->act_beats) act_seq++;
-    if (act_seq >= taken_seq) return 0;
+    long offered = taken_seq;
+    if (case_int("act_ahead", 0)) {
+        while (act_seq < ring_count && slice_at(act_seq)->act_sent == slice_at(act_seq)->act_beats) act_seq++;
+        if (act_seq == ring_count) {
+            if (action_count == 0) plan_actions();
+            if (actions[action_head].kind == RC_ACT_REQ) hand_out(&actions[action_head]);
+        }
+        offered = ring_count;
+    }
+    while (act_seq < offered && slice_at(act_seq)->act_sent == slice_at(act_seq)->act_beats) act_seq++;
+    if (act_seq >= offered) return 0;
     s = slice_at(act_seq);
     *act = s->act[s->act_sent];
     *last = s->act_sent == s->act_beats - 1;

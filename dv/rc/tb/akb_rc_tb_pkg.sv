@@ -71,6 +71,10 @@ package akb_rc_tb_pkg;
                                      "CPB_UNDERFLOW", "BOUND_UNMET"};
   localparam logic [31:0] ErrMask = 32'h0000_1FFF;
   localparam int CmdLimit = 16;
+
+  // A later slice after a stream in basic units smaller than this is
+  // measured but not judged
+  localparam int ShortUnitLimit = 8;
   localparam logic [31:0] ErrFirstMask = 32'h8000_FF0F;
 
   // bits of each CFG word that the stream configuration defines
@@ -415,18 +419,25 @@ package akb_rc_tb_pkg;
     rc_figure    cmd_time;
     rc_figure    slice_gap_unit_first;
     rc_figure    slice_gap_unit_later;
+    rc_figure    slice_gap_two_first;
+    rc_figure    slice_gap_two_later;
     rc_figure    slice_gap_short_units;
     rc_figure    slice_end_gap;
+    rc_figure    boundary_first_gap;
+    rc_figure    boundary_later_gap;
     bit          every_slice_gap;
+    bit          boundary_report;
+    bit          boundary_taken_early = 1;
+    longint      short_tail_later[3][4][2][2];
     longint      last_mbqp_cycle;
     bit          last_mbqp_tlast = 1;
-    bit          last_mbqp_bu_start;
     int          slice_mbs_queue[$];
     longint      slice_req_cycle[$];
     bit          slice_held_queue[$];
     bit          slice_first_queue[$];
     int          slice_unit_queue[$];
     int          slice_stream_queue[$];
+    int          slice_mode_queue[$];
     bit          current_slice_held;
     int          pictures_open[256];
     int          current_slice_mbs;
@@ -435,6 +446,9 @@ package akb_rc_tb_pkg;
     int          previous_slice_unit;
     int          current_slice_stream;
     int          previous_slice_stream;
+    int          current_slice_mode;
+    int          current_unit_beats;
+    int          previous_last_unit;
     longint      current_slice_start;
     longint      previous_slice_start;
 
@@ -450,6 +464,11 @@ package akb_rc_tb_pkg;
     int          stall_count;
     bit          stat_measure;
 
+    // input cycles with no beat offered between the first offer and the
+    // last transfer
+    bit          req_offered, act_offered;
+    longint      req_idle, act_idle, req_offer_gaps, act_offer_gaps;
+
     function new(virtual akb_rc_tb_if vif, int num_streams);
       this.vif = vif;
       this.num_streams = num_streams;
@@ -458,8 +477,12 @@ package akb_rc_tb_pkg;
       slice_gap = new("slice_to_slice_gap_cycles", 0);
       slice_gap_unit_first = new("slice_gap_after_one_mb_unit_first_cycles", 0);
       slice_gap_unit_later = new("slice_gap_after_one_mb_unit_later_cycles", 0);
+      slice_gap_two_first = new("slice_gap_after_two_mb_unit_first_cycles", 0);
+      slice_gap_two_later = new("slice_gap_after_two_mb_unit_later_cycles", 0);
       slice_gap_short_units = new("slice_gap_after_short_units_later_cycles", 0);
       slice_end_gap = new("slice_end_gap_cycles", 0);
+      boundary_first_gap = new("first_slice_boundary_gap_cycles", 0);
+      boundary_later_gap = new("later_slice_boundary_gap_cycles", 0);
       sqp_latency = new("slice_qp_latency_cycles", 128);
       stat_stalls = new("stat_stall_cycles", 0);
       cmd_time = new("command_cycles", CmdLimit);
@@ -487,6 +510,7 @@ package akb_rc_tb_pkg;
       slice_first_queue.delete();
       slice_unit_queue.delete();
       slice_stream_queue.delete();
+      slice_mode_queue.delete();
       foreach (pictures_open[i]) pictures_open[i] = 0;
       request_cycle.delete();
       request_idle.delete();
@@ -640,7 +664,6 @@ package akb_rc_tb_pkg;
         rc_env_on_mbqp(mbqp, vif.mbqp_tlast, vif.cycle);
         mbqp_timing(mbqp[7]);
         last_mbqp_tlast = vif.mbqp_tlast;
-        last_mbqp_bu_start = mbqp[7];
         last_mbqp_cycle = vif.cycle;
       end
       if (vif.rpt_tvalid === 1'b1 && vif.rpt_tready === 1'b1) begin
@@ -657,9 +680,9 @@ package akb_rc_tb_pkg;
     // Gaps between QP beats. A slice boundary counts only when both slices
     // have 64 macroblocks or more, the second was requested well before the
     // first ended, and the second did not wait for the two-picture rule. A
-    // later slice needs a basic-unit decision, which units under 16
-    // macroblocks before it may not give the time for, so its gap is then
-    // measured apart and not judged.
+    // later slice needs a basic-unit decision, which a stream in units under
+    // ShortUnitLimit macroblocks may not give the time for, so its gap is
+    // then measured apart and not judged.
     function void mbqp_timing(bit bu_start);
       longint gap = vif.cycle - last_mbqp_cycle - 1;
       longint req_cycle = 0;
@@ -669,6 +692,7 @@ package akb_rc_tb_pkg;
         previous_slice_unit = current_slice_unit;
         previous_slice_start = current_slice_start;
         previous_slice_stream = current_slice_stream;
+        previous_last_unit = current_unit_beats;
         current_slice_mbs = 0;
         current_slice_unit = 0;
         current_slice_held = 0;
@@ -680,39 +704,66 @@ package akb_rc_tb_pkg;
           first = slice_first_queue.pop_front();
           current_slice_unit = slice_unit_queue.pop_front();
           current_slice_stream = slice_stream_queue.pop_front();
+          current_slice_mode = slice_mode_queue.pop_front();
         end
-        if (every_slice_gap && mbqp_beats > 1) slice_end_timing(gap, req_cycle);
+        if (every_slice_gap && mbqp_beats > 1) slice_end_timing(gap, req_cycle, first);
         if (measure && mbqp_beats > 1 && previous_slice_mbs >= 64 && current_slice_mbs >= 64
             && req_cycle + 256 < last_mbqp_cycle) begin
           if (current_slice_held)
             $display("TB SLICE GAP excluded: slice at cycle %0d (gap %0d), its request at cycle %0d found two pictures of its stream in flight",
                      vif.cycle, gap, req_cycle);
-          else if (!first && previous_slice_unit > 0 && previous_slice_unit < 16)
+          else if (!first && previous_slice_unit > 0 && previous_slice_unit < ShortUnitLimit)
             slice_gap_short_units.add(gap, vif.cycle);
           else begin
             if (gap != 0)
-              $display("TB SLICE GAP %0d at cycle %0d: %s slice of stream %0d after stream %0d in units of %0d%s",
+              $display("TB SLICE GAP %0d at cycle %0d: %s slice of stream %0d after stream %0d in units of %0d, the last one of %0d macroblock%s",
                        gap, vif.cycle, first ? "first" : "later", current_slice_stream, previous_slice_stream,
-                       previous_slice_unit, last_mbqp_bu_start ? ", the last one of one macroblock" : "");
+                       previous_slice_unit, previous_last_unit, previous_last_unit == 1 ? "" : "s");
             slice_gap.add(gap, vif.cycle);
-            if (last_mbqp_bu_start && first) slice_gap_unit_first.add(gap, vif.cycle);
-            if (last_mbqp_bu_start && !first) slice_gap_unit_later.add(gap, vif.cycle);
+            short_tail_gap(gap, first);
           end
         end
       end else if (measure) begin
         if (bu_start) bu_gap.add(gap, vif.cycle);
         else mbqp_gap.add(gap, vif.cycle);
       end
+      current_unit_beats = bu_start ? 1 : current_unit_beats + 1;
     endfunction
 
-    // Every slice boundary, whatever the sizes. The case only holds when
-    // the later slice was taken before the first QP beat of the one before.
-    function void slice_end_timing(longint gap, longint req_cycle);
+    // Judged boundaries after a last unit of one or two macroblocks, and the
+    // later ones among them by mode, unit size (8, 16, 32, other), last
+    // unit and whether the slice before was of the same stream
+    function void short_tail_gap(longint gap, bit first);
+      int unit_index;
+      if (previous_last_unit == 1) begin
+        if (first) slice_gap_unit_first.add(gap, vif.cycle);
+        else slice_gap_unit_later.add(gap, vif.cycle);
+      end
+      if (previous_last_unit == 2) begin
+        if (first) slice_gap_two_first.add(gap, vif.cycle);
+        else slice_gap_two_later.add(gap, vif.cycle);
+      end
+      if (first || previous_last_unit < 1 || previous_last_unit > 2) return;
+      unit_index = previous_slice_unit == 8 ? 0 : previous_slice_unit == 16 ? 1 : previous_slice_unit == 32 ? 2 : 3;
+      short_tail_later[current_slice_mode == 1 ? 1 : current_slice_mode == 2 ? 2 : 0][unit_index]
+                      [previous_last_unit - 1][current_slice_stream != previous_slice_stream]++;
+    endfunction
+
+    // Every slice boundary, whatever the sizes. For the slice_end case the
+    // later slice must have been taken before the first QP beat of the one
+    // before.
+    function void slice_end_timing(longint gap, longint req_cycle, bit first);
       slice_end_gap.add(gap, vif.cycle);
+      if (first) boundary_first_gap.add(gap, vif.cycle);
+      else boundary_later_gap.add(gap, vif.cycle);
+      if (boundary_report)
+        $display("TB SLICE BOUNDARY %s slice of stream %0d (%0d macroblocks, taken at cycle %0d) after a last unit of %0d macroblock%s: last beat at cycle %0d, first beat expected at cycle %0d, seen at cycle %0d",
+                 first ? "first" : "later", current_slice_stream, current_slice_mbs, req_cycle, previous_last_unit,
+                 previous_last_unit == 1 ? "" : "s", last_mbqp_cycle, last_mbqp_cycle + 1, vif.cycle);
       if (gap != 0)
-        rc_log::fail($sformatf("slice at cycle %0d: first QP beat %0d cycles after the last beat of the slice before",
-                               vif.cycle, gap + 1));
-      if (req_cycle >= previous_slice_start)
+        rc_log::fail($sformatf("%s slice of stream %0d at cycle %0d: first QP beat expected at cycle %0d, %0d cycles late",
+                               first ? "first" : "later", current_slice_stream, vif.cycle, last_mbqp_cycle + 1, gap));
+      if (boundary_taken_early && req_cycle >= previous_slice_start)
         rc_log::fail($sformatf("slice at cycle %0d was taken at cycle %0d, after the slice before began at cycle %0d",
                                vif.cycle, req_cycle, previous_slice_start));
     endfunction
@@ -735,9 +786,12 @@ package akb_rc_tb_pkg;
         slice_first_queue.push_back(req[11]);
         slice_unit_queue.push_back(stream_cfg[req[7:0]][31:16]);
         slice_stream_queue.push_back(req[7:0]);
+        slice_mode_queue.push_back(stream_cfg[req[7:0]][2:1]);
         request_edge = vif.cycle;
         if (req[11]) pictures_open[req[7:0]]++;
       end
+      offer_gaps(vif.req_tvalid === 1'b1, vif.req_tready === 1'b1, req_offered, req_idle, req_offer_gaps);
+      offer_gaps(vif.act_tvalid === 1'b1, vif.act_tready === 1'b1, act_offered, act_idle, act_offer_gaps);
       if (vif.act_tvalid === 1'b1 && vif.act_tready === 1'b1) begin
         act = vif.act_tdata;
         act_beats++;
@@ -755,6 +809,17 @@ package akb_rc_tb_pkg;
       end
       if (vif.stat_tvalid === 1'b1 || vif.mbqp_tvalid === 1'b1 || vif.rpt_tvalid === 1'b1 || requests != answers)
         last_busy = vif.cycle;
+    endfunction
+
+    function void offer_gaps(bit valid, bit ready, ref bit offered, ref longint idle, ref longint gaps);
+      if (!valid) begin
+        if (offered) idle++;
+        return;
+      end
+      offered = 1;
+      if (!ready) return;
+      gaps += idle;
+      idle = 0;
     endfunction
 
     task run();
@@ -800,6 +865,7 @@ package akb_rc_tb_pkg;
     rc_probe     request_probes[$];
     rc_probe     report_probes[$];
     int          probes_run;
+    bit          skip_start_registers;
 
     function new(virtual akb_rc_tb_if vif, int num_streams, int slices_in_flight);
       this.vif = vif;
@@ -1210,7 +1276,7 @@ package akb_rc_tb_pkg;
         // registers once the first commits are in
         if (!checked && !(kind == ActCmd && arg0 == OpCommit)) begin
           checked = 1;
-          check_registers("start");
+          if (!skip_start_registers) check_registers("start");
           if (epoch != start_epoch) break;
         end
 
@@ -1462,17 +1528,25 @@ package akb_rc_tb_pkg;
 
     // Port targets. The case names the figures that must have samples.
     function void check_port_targets();
-      rc_figure figures[7] = '{mon.mbqp_gap, mon.bu_gap, mon.slice_gap, mon.sqp_latency, mon.stat_stalls,
-                               mon.slice_gap_unit_first, mon.slice_gap_unit_later};
-      string keys[7] = '{"target.mbqp", "target.bu", "target.slice", "target.sqp", "target.stat",
-                         "target.slice_unit_first", "target.slice_unit_later"};
+      rc_figure figures[9] = '{mon.mbqp_gap, mon.bu_gap, mon.slice_gap, mon.sqp_latency, mon.stat_stalls,
+                               mon.slice_gap_unit_first, mon.slice_gap_unit_later, mon.slice_gap_two_first,
+                               mon.slice_gap_two_later};
+      string keys[9] = '{"target.mbqp", "target.bu", "target.slice", "target.sqp", "target.stat",
+                         "target.slice_unit_first", "target.slice_unit_later", "target.slice_two_first",
+                         "target.slice_two_later"};
       if (mon.slice_gap_unit_first.samples != 0 || mon.slice_gap_unit_later.samples != 0)
         $display("TB SLICE GAP after a one-macroblock unit: %0d first slices, %0d later slices measured",
                  mon.slice_gap_unit_first.samples, mon.slice_gap_unit_later.samples);
-      if (mon.slice_gap_short_units.samples != 0)
-        $display("TB SLICE GAP not judged: %0d later slices after units under 16 macroblocks, worst %0d at cycle %0d",
-                 mon.slice_gap_short_units.samples, mon.slice_gap_short_units.worst,
+      if (mon.slice_gap_two_first.samples != 0 || mon.slice_gap_two_later.samples != 0)
+        $display("TB SLICE GAP after a two-macroblock unit: %0d first slices, %0d later slices measured",
+                 mon.slice_gap_two_first.samples, mon.slice_gap_two_later.samples);
+      if (mon.slice_gap_short_units.samples != 0) begin
+        $display("TB SLICE GAP not judged: %0d later slices after units under %0d macroblocks, worst %0d at cycle %0d",
+                 mon.slice_gap_short_units.samples, ShortUnitLimit, mon.slice_gap_short_units.worst,
                  mon.slice_gap_short_units.worst_cycle);
+        $display("TARGET %s %0d %0d not judged", mon.slice_gap_short_units.name, mon.slice_gap_short_units.worst,
+                 mon.slice_gap_short_units.limit);
+      end
       foreach (figures[i]) begin
         figures[i].print();
         if (figures[i].samples != 0 && figures[i].worst > figures[i].limit)
@@ -1480,6 +1554,35 @@ package akb_rc_tb_pkg;
                                  figures[i].worst, figures[i].limit, figures[i].worst_cycle));
         if (figures[i].samples == 0 && rc_env_param(keys[i]) != 0)
           rc_log::fail($sformatf("%s: no sample was taken", figures[i].name));
+      end
+      check_short_tail_classes();
+    endfunction
+
+    // Judged later slices after last units of one and two macroblocks, by
+    // the later slice's mode and the unit size of the slice before. With
+    // target.slice_short_tails every class of units of 8, 16 and 32 must
+    // have a sample after a slice of its own stream and of another.
+    function void check_short_tail_classes();
+      string modes[3] = '{"cqp", "cbr", "vbr"};
+      string units[4] = '{"8", "16", "32", "other"};
+      string line;
+      longint total = 0;
+      foreach (mon.short_tail_later[m, u, t, o]) total += mon.short_tail_later[m][u][t][o];
+      if (total == 0 && rc_env_param("target.slice_short_tails") == 0) return;
+      for (int m = 0; m < 3; m++) begin
+        line = $sformatf("TB SLICE GAP later slices in %s after", modes[m]);
+        for (int u = 0; u < 4; u++)
+          for (int t = 0; t < 2; t++) begin
+            if (u < 3 || mon.short_tail_later[m][u][t][0] + mon.short_tail_later[m][u][t][1] != 0)
+              line = {line, $sformatf(" %s/%0d %0d+%0d", units[u], t + 1, mon.short_tail_later[m][u][t][0],
+                                      mon.short_tail_later[m][u][t][1])};
+            if (u < 3 && rc_env_param("target.slice_short_tails") != 0)
+              for (int o = 0; o < 2; o++)
+                if (mon.short_tail_later[m][u][t][o] == 0)
+                  rc_log::fail($sformatf("no judged later slice in %s after a last unit of %0d in units of %s, the slice before of %s stream",
+                                         modes[m], t + 1, units[u], o ? "another" : "the same"));
+          end
+        $display("%s", line);
       end
     endfunction
 
@@ -1565,6 +1668,24 @@ package akb_rc_tb_pkg;
       run_actions();
     endtask
 
+    // Every slice boundary fails at once when it has a gap. The requests and
+    // activity must have been offered without a break, and the registers
+    // are left alone until the end so that nothing else reaches the block.
+    task test_later_slice_gap();
+      mon.every_slice_gap = 1;
+      mon.boundary_report = 1;
+      mon.boundary_taken_early = 0;
+      skip_start_registers = 1;
+      test_targets();
+      mon.slice_end_gap.print();
+      mon.boundary_first_gap.print();
+      mon.boundary_later_gap.print();
+      $display("TB OFFER request gaps %0d, activity gaps %0d", mon.req_offer_gaps, mon.act_offer_gaps);
+      if (mon.boundary_later_gap.samples == 0) rc_log::fail("no later slice followed another slice");
+      if (mon.req_offer_gaps != 0 || mon.act_offer_gaps != 0)
+        rc_log::fail("requests or activity were not offered without a break");
+    endtask
+
     // Every slice boundary fails at once when it has a gap
     task test_slice_end();
       mon.every_slice_gap = 1;
@@ -1633,6 +1754,7 @@ package akb_rc_tb_pkg;
         "first_cycle": test_first_cycle();
         "targets": test_targets();
         "slice_end": test_slice_end();
+        "later_slice_gap": test_later_slice_gap();
         "counter_timing": test_counter_timing();
         default: $fatal(1, "unknown test %s", opt.test);
       endcase
