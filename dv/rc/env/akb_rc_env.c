@@ -508,42 +508,56 @@ static uint32_t make_act(rc_random *r, double level, int roi_rate, int bit_depth
     return (uint32_t)activity | (uint32_t)mode << 16 | (uint32_t)(roi & 127) << 18;
 }
 
-/* A slice of slice_mbs macroblocks that leaves the later slices of the
-   picture a size in the same range where it can */
+/* Sizes in slice_mbs that leave the later slices of the picture a size in
+   the same range, or 0 when there are none */
+static int share_window(int left, int later, int *lo, int *hi)
+{
+    int most = left - later;
+    case_range("slice_mbs", 1, most, lo, hi);
+    if (*lo < left - later * *hi) *lo = left - later * *hi;
+    if (*hi > left - later * *lo) *hi = left - later * *lo;
+    *lo = clampi(*lo, 1, most);
+    *hi = clampi(*hi, 1, most);
+    return *lo <= *hi;
+}
+
 static int sized_share(rc_random *r, int left, int later)
 {
-    int lo, hi, most = left - later;
-    case_range("slice_mbs", 1, most, &lo, &hi);
-    if (lo < left - later * hi) lo = left - later * hi;
-    if (hi > left - later * lo) hi = left - later * lo;
-    lo = clampi(lo, 1, most);
-    hi = clampi(hi, 1, most);
-    if (lo > hi) return clampi(left / (later + 1), 1, most);
+    int lo, hi;
+    if (!share_window(left, later, &lo, &hi)) return clampi(left / (later + 1), 1, left - later);
     return rng_range(r, lo, hi);
 }
 
 /* Move the slice end so that its last basic unit holds one of the counts
-   in slice_last_unit. Ends that keep the share inside slice_mbs are taken
-   first, then the end nearest the share. */
+   in slice_last_unit, the drawn count first. Ends that keep the share
+   inside the window of slice_mbs are taken first, then the end nearest the
+   share with the drawn count. */
 static int short_tail_share(rc_random *r, int unit, int first, int share, int left, int later)
 {
-    char word[32];
-    int count, most = left - later, lo = 1, hi = most, picked = 0, nearest = 0, seen = 0;
-    if (!case_pick(r, "slice_last_unit", "1", word, sizeof word)) return share;
-    count = clampi(atoi(word), 1, unit);
-    if (case_value("slice_mbs")) {
-        case_range("slice_mbs", 1, most, &lo, &hi);
-        lo = clampi(lo, 1, most);
-        hi = clampi(hi, lo, most);
+    const char *list = case_value("slice_last_unit");
+    char *end;
+    int counts[16], n = 0, pick, most = left - later, lo = 1, hi = most, nearest = 0;
+    while (list && *list && n < 16) {
+        long count = strtol(list, &end, 10);
+        if (end == list) break;
+        counts[n++] = clampi((int)count, 1, unit);
+        list = end;
     }
+    if (n == 0) return share;
+    pick = rng_range(r, 0, n - 1);
+    if (case_value("slice_mbs") && !share_window(left, later, &lo, &hi)) lo = hi = share;
 
     /* the last unit starts on a multiple of the unit inside the slice */
-    for (int start = (first / unit + 1) * unit; start + count - first <= most; start += unit) {
-        int size = start + count - first;
-        if (size >= lo && size <= hi && rng_range(r, 0, seen++) == 0) picked = size;
-        if (nearest == 0 || abs(size - share) < abs(nearest - share)) nearest = size;
+    for (int k = 0; k < n; k++) {
+        int count = counts[(pick + k) % n], picked = 0, seen = 0;
+        for (int start = (first / unit + 1) * unit; start + count - first <= most; start += unit) {
+            int size = start + count - first;
+            if (size >= lo && size <= hi && rng_range(r, 0, seen++) == 0) picked = size;
+            if (k == 0 && (nearest == 0 || abs(size - share) < abs(nearest - share))) nearest = size;
+        }
+        if (picked) return picked;
     }
-    return picked ? picked : nearest ? nearest : share;
+    return nearest ? nearest : share;
 }
 
 static void start_picture(rc_stream *st)

@@ -71,11 +71,11 @@ package akb_rc_tb_pkg;
                                      "CPB_UNDERFLOW", "BOUND_UNMET"};
   localparam logic [31:0] ErrMask = 32'h0000_1FFF;
   localparam int CmdLimit = 16;
+  localparam logic [31:0] ErrFirstMask = 32'h8000_FF0F;
 
   // A later slice after a stream in basic units smaller than this is
   // measured but not judged
   localparam int ShortUnitLimit = 8;
-  localparam logic [31:0] ErrFirstMask = 32'h8000_FF0F;
 
   // bits of each CFG word that the stream configuration defines
   localparam logic [31:0] CfgMasks[12] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
