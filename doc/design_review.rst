@@ -384,9 +384,7 @@ were worked through in the same way before the change went in.
      - medium
      - The next slice is taken in the cycle the last unit of the slice before
        leaves, and a first slice's first unit is sized from its plan when it
-       is taken. A later slice still needs its first decision after the
-       previous unit's decision on the one decision datapath, so after a
-       one-macroblock unit it can leave a gap (a known failure).
+       is taken.
      - ``rc/slice_end`` (the case itself), ``rc/target_unit_end``,
        ``rc/target_flow``
    * - RL9
@@ -399,6 +397,22 @@ were worked through in the same way before the change went in.
      - CNT_RECORDS counts the ``stat_axis`` handshake, registered like every
        other port event.
      - ``rc/counter_timing``
+   * - RL10
+     - One CQP stream in units of 16 and two pictures of 130 macroblocks, each
+       in two slices of 65, with every request and activity beat offered from
+       the first cycle: the later slice's first QP beat left ten cycles after
+       the one-macroblock last unit of the slice before (six in the second
+       picture), and up to 14 in units of 8. Its decision could only start
+       after that unit's decision, each about 15 cycles on the one decision
+       datapath, so decisions kept at most one unit ahead of the beats.
+     - medium
+     - The snapshot side works out each picture's snapshot results ahead of
+       the decisions, so a decision is only the four steps that chain from
+       the previous unit's QP, and none in constant QP. A later slice of
+       another stream has its progress read and its result worked out while
+       it waits at the head of the slice queue. Later slices after last units
+       of one and two macroblocks leave no gap in units of 8 and more.
+     - ``rc/later_slice_gap`` (the case itself), ``rc/target_unit_end``
 
 CPB protection
 ~~~~~~~~~~~~~~
