@@ -385,7 +385,7 @@ module akb_rc_bu
             state_q <= ST_START;
           end
         end
-        default:  state_q <= ST_IDLE;
+        default: state_q <= ST_IDLE;
       endcase
 
       // newest slice without error, whose progress the flops hold or will hold
@@ -460,27 +460,27 @@ module akb_rc_bu
                                  ((state_q == ST_DECIDE) && (step_q == 2'(SnapStep))));
 
   akb_rc_bu_snap u_snap (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cur_want_i   (cur_want),
-      .cur_refresh_i(cur_later),
-      .cur_i        (cur_pic),
-      .next_want_i  (next_want),
-      .next_i       (next_pic),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cur_want_i     (cur_want),
+      .cur_refresh_i  (cur_later),
+      .cur_i          (cur_pic),
+      .next_want_i    (next_want),
+      .next_i         (next_pic),
       .next_first_i   (slice_i.req.first_slice),
       .next_position_i(slice_i.plan.position),
-      .drop_i       (take && slice_i.req.first_slice),
-      .drop_stream_i(slice_i.req.stream),
-      .drop_keep_i  (slice_i.pic_seq),
-      .use_i        (snap_use),
-      .hit_o        (snap_hit),
-      .snap_o       (snap_slot),
-      .snap_valid_o (snap_valid_o),
-      .snap_ready_i (snap_ready_i),
-      .snap_req_o   (snap_req_o),
-      .snap_rvalid_i(snap_rvalid_i),
-      .snap_i       (snap_i),
-      .idle_o       (idle_snap)
+      .drop_i         (take && slice_i.req.first_slice),
+      .drop_stream_i  (slice_i.req.stream),
+      .drop_keep_i    (slice_i.pic_seq),
+      .use_i          (snap_use),
+      .hit_o          (snap_hit),
+      .snap_o         (snap_slot),
+      .snap_valid_o   (snap_valid_o),
+      .snap_ready_i   (snap_ready_i),
+      .snap_req_o     (snap_req_o),
+      .snap_rvalid_i  (snap_rvalid_i),
+      .snap_i         (snap_i),
+      .idle_o         (idle_snap)
   );
 
   // decision steps
@@ -518,7 +518,7 @@ module akb_rc_bu
       .log_o(lp)
   );
 
-  assign ls = LogW'(snap_slot.base - slope_q);
+  assign ls  = LogW'(snap_slot.base - slope_q);
   assign lgs = snap_slot.lg0 - GuardW'(slope_q);
 
   // EXP2 saturates from 32 * 256 up, and gives zero below zero
@@ -546,7 +546,7 @@ module akb_rc_bu
     end
     if (state_q == ST_DECIDE) begin
       unique case (step_q)
-        2'd0: slope_q <= WideLogW'((SlopeW'(delta_q) * $signed({1'b0, prog_q.alpha})) >>> 8);
+        2'd0:    slope_q <= WideLogW'((SlopeW'(delta_q) * $signed({1'b0, prog_q.alpha})) >>> 8);
         2'd1: begin
           exp_q       <= exp_value;
           guard_exp_q <= guard_exp_value;
@@ -706,8 +706,8 @@ module akb_rc_bu
       (state_q == ST_PUSH) && !slice_q.error |-> (unit_mbs_q != '0) && (unit_mbs_q <= left_q),
       clk_i, rst_ni)
   `AKB_ASSERT(a_decision_rate_mode, (state_q == ST_DECIDE) |-> rate_mode, clk_i, rst_ni)
-  `AKB_ASSERT(a_decision_picture, snap_use |-> (slice_q.req.stream == last_stream_q) && !slice_q.error, clk_i,
-              rst_ni)
+  `AKB_ASSERT(a_decision_picture,
+              snap_use |-> (slice_q.req.stream == last_stream_q) && !slice_q.error, clk_i, rst_ni)
   `AKB_ASSERT(
       a_unit_qp_range,
       bu_valid_o && !slice_q.error && rate_mode |-> (bu_o.qp >= prog_q.qp_lo) && (bu_o.qp <= prog_q.qp_hi),
@@ -726,7 +726,7 @@ module akb_rc_bu
   logic tolerance;
   logic guarded;
   assign tolerance = decided && !over_q && !unit_guard_start_q;
-  assign guarded = decided && over_q;
+  assign guarded   = decided && over_q;
 
   /* verilator lint_off SYNCASYNCNET */
   `AKB_COVER(c_bu_hold, tolerance && !lp_above && !lp_below, clk_i, rst_ni)
@@ -736,7 +736,8 @@ module akb_rc_bu
   `AKB_COVER(c_bu_guard_unmet, guarded && guard_unmet, clk_i, rst_ni)
   `AKB_COVER(c_bu_guard_start, decided && unit_guard_start_q, clk_i, rst_ni)
   `AKB_COVER(c_bu_held, held, clk_i, rst_ni)
-  `AKB_COVER(c_bu_snap_wait, (state_q == ST_DECIDE) && (step_q == 2'(SnapStep)) && !snap_hit, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_wait, (state_q == ST_DECIDE) && (step_q == 2'(SnapStep)) && !snap_hit,
+             clk_i, rst_ni)
 
   // slices that follow without a bubble
   logic after_one;

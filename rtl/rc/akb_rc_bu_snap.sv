@@ -14,13 +14,13 @@ module akb_rc_bu_snap
     input logic clk_i,
     input logic rst_ni,
 
-    input logic       cur_want_i,
-    input logic       cur_refresh_i,
-    input rc_bu_pic_t cur_i,
-    input logic            next_want_i,
-    input rc_bu_pic_t      next_i,
-    input logic            next_first_i,
-    input logic [PosW-1:0] next_position_i,
+    input logic                  cur_want_i,
+    input logic                  cur_refresh_i,
+    input rc_bu_pic_t            cur_i,
+    input logic                  next_want_i,
+    input rc_bu_pic_t            next_i,
+    input logic                  next_first_i,
+    input logic       [PosW-1:0] next_position_i,
 
     input logic     drop_i,
     input stream_t  drop_stream_i,
@@ -227,14 +227,14 @@ module akb_rc_bu_snap
     end
   end
 
-  assign guard_alpha = BuGuardW'($signed({1'b0, job_pic.alpha}));
+  assign guard_alpha  = BuGuardW'($signed({1'b0, job_pic.alpha}));
 
   // snapshot handshake
   assign snap_valid_o = snap_pending_q;
-  assign snap_req_o = '{stream: pic_q.stream, pic_seq: pic_q.pic_seq};
+  assign snap_req_o   = '{stream: pic_q.stream, pic_seq: pic_q.pic_seq};
 
   // The answer may come in the cycle the request is taken.
-  assign snap_answer = snap_rvalid_i && (snap_wait_q || (snap_pending_q && snap_ready_i));
+  assign snap_answer  = snap_rvalid_i && (snap_wait_q || (snap_pending_q && snap_ready_i));
 
   // A picture whose first slice has not yet issued has no record back, so
   // its first snapshot is the empty one at the plan's position.

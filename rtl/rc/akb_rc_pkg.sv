@@ -431,12 +431,12 @@ package akb_rc_pkg;
   } rc_bu_pic_t;
 
   typedef struct packed {
-    logic [PosW-1:0]             position;
-    logic [BitsW-1:0]            bits;
-    logic signed [BuLogW-1:0]    base;       // LOG2(Tbu) + LOG2(rem) - LOG2(pic_mbs)
-    logic signed [BuGuardW-1:0]  lg0;
-    logic                        room_open;
-    logic signed [BuQpW-1:0]     guard_qp;   // qb + DIVC(6 * (lg0 - LOG2(room)), alpha)
+    logic [PosW-1:0]            position;
+    logic [BitsW-1:0]           bits;
+    logic signed [BuLogW-1:0]   base;       // LOG2(Tbu) + LOG2(rem) - LOG2(pic_mbs)
+    logic signed [BuGuardW-1:0] lg0;
+    logic                       room_open;
+    logic signed [BuQpW-1:0]    guard_qp;   // qb + DIVC(6 * (lg0 - LOG2(room)), alpha)
   } rc_bu_snap_t;
 
   // completion job, akb_rc_fb -> akb_rc_ctx
