@@ -306,8 +306,8 @@ Verilator see the same streams.
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +55.0 ps by the layout estimate, +15.4 ps by ideal clock; 79,225 cells, 31,909 um2 | `make synth-rc` |
-| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +115.2 ps (WC), worst hold +8.6 ps (BC); worst path between instances +154.7 ps (setup, WC) and +8.6 ps (hold, BC); 69,959 cells synthesized, 104,353 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
-| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 56 minutes, when the checker's budget ran out | `make pnr PNR_UNITS=akb_rc_top` |
+| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +96.0 ps (WC), worst hold +4.4 ps (BC); worst path between instances +141.5 ps (setup, WC) and +14.8 ps (hold, BC); 72,671 cells synthesized, 108,257 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
+| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 53 minutes, when the checker's budget ran out (3,082 registers without a partner) | `make pnr PNR_UNITS=akb_rc_top` |
 | Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +48.6 ps (`akb_rc_fb`, WC), worst hold +10.4 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted; the six units laid out on this revision, the issue-sums queue (`akb_fifo`, unchanged) in an earlier run | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved (the issue-sums queue in an earlier run) | `make pnr` |
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks) | `make gate` |
