@@ -353,8 +353,9 @@ Verilator see the same streams.
 - The routed netlist of the whole block (`akb_rc_top`, 129 streams) is not
   proved equal to its RTL, so that entry fails `make pnr`. From reset the
   equivalence checker found no relation between the registers of the whole
-  block before its budget of an hour ran out (3,028 registers without a
-  partner), and from any power-up state it gave no answer either. Each
+  block before its budget of an hour ran out (3,082 registers without a
+  partner), and with its control rule off it gave no answer either, from
+  reset or from any power-up state. Each
   unit's routed netlist is proved, and the whole block's layout figures
   stand, but the netlist they describe still needs a passing proof. The
   routed netlists are not simulated, and the flow's sign-off DRC, LVS,
