@@ -143,6 +143,7 @@ module akb_rc_bu
   logic cur_later;
   logic cur_want;
   logic next_want;
+  logic next_first;
   rc_bu_pic_t cur_pic;
   rc_bu_pic_t next_pic;
   logic snap_hit;
@@ -446,13 +447,15 @@ module akb_rc_bu
   // snapshot side
   // The picture being split wants a result while one of its decisions waits
   // or more of them are to come, and a later slice at the head that follows
-  // a slice of another stream, or a first slice, has its picture's result
-  // worked out before it is taken.
+  // a slice of another stream, or a first slice of a picture that will need
+  // a decision, has its picture's result worked out before it is taken.
   assign more_after = (state_q == ST_START) ? (left_q != unit_len) : (left_q != unit_mbs_q);
   assign head_forward = slice_valid_i && !slice_i.error && !slice_i.req.first_slice && forward;
   assign cur_later = last_valid_q && ((state_q != ST_IDLE && !slice_q.error && more_after) || head_forward);
   assign cur_want = (state_q == ST_START) || (state_q == ST_DECIDE) || cur_later;
-  assign next_want = slice_valid_i && !slice_i.error && (slice_i.req.first_slice || (read_needed && next_ready));
+  assign next_first = slice_i.req.first_slice &&
+      ((first_len != slice_i.req.slice_mbs) || !slice_i.req.last_slice);
+  assign next_want = slice_valid_i && !slice_i.error && (next_first || (read_needed && next_ready));
 
   assign cur_pic = pic_of(prog_q, last_stream_q);
   assign next_pic = pic_of(slice_i.req.first_slice ? plan_prog : next_prog, slice_i.req.stream);

@@ -78,6 +78,14 @@ module akb_rc_bu_snap
   logic start_next;
   logic job_start;
   logic job_done;
+  logic job_for_cur;
+  logic job_for_next;
+  logic job_wanted;
+  logic other_miss;
+  logic abort_point;
+  logic job_abort;
+  logic div_wait;
+  logic [1:0] discard_q;
   logic job_planned;
   logic job_drop;
   logic job_write;
@@ -88,6 +96,7 @@ module akb_rc_bu_snap
   logic snap_pending_q;
   logic snap_wait_q;
   logic snap_answer;
+  logic snap_take;
   logic [BitsW-1:0] snap_bits_q;
   logic [PosW-1:0] snap_pos_q;
   mb_count_t snap_mbs_q;
@@ -166,7 +175,21 @@ module akb_rc_bu_snap
   assign job_planned = !((cur_want_i && !cur_hit) || !start_next) && next_first_i;
 
   assign rate_mode = (pic_q.mode == MODE_CBR) || (pic_q.mode == MODE_VBR);
-  assign job_done = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && !div_busy;
+  assign job_done = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && (!rate_mode || !div_busy);
+
+  // Work that no decision waits for gives way. A job is dropped when its
+  // picture is no longer wanted, or when it only refreshes a result while
+  // another wanted picture has none. A snapshot already taken by the
+  // feedback unit still comes back and is thrown away, so the next job's
+  // request need not wait for it.
+  assign job_for_cur = (pic_q.stream == cur_i.stream) && (pic_q.pic_seq == cur_i.pic_seq);
+  assign job_for_next = (pic_q.stream == next_i.stream) && (pic_q.pic_seq == next_i.pic_seq);
+  assign job_wanted = (cur_want_i && job_for_cur) || (next_want_i && job_for_next);
+  assign other_miss = (cur_want_i && !cur_hit && !job_for_cur) ||
+      (next_want_i && !next_hit && !job_for_next);
+  assign abort_point = (job_q == JOB_CALC) ||
+      ((job_q == JOB_SNAP) && !snap_answer && (snap_wait_q || snap_take));
+  assign job_abort = abort_point && (!job_wanted || (|job_match && other_miss));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +197,7 @@ module akb_rc_bu_snap
       step_q         <= '0;
       snap_pending_q <= 1'b0;
       snap_wait_q    <= 1'b0;
+      discard_q      <= '0;
       cancel_q       <= 1'b0;
     end else begin
       unique case (job_q)
@@ -187,28 +211,34 @@ module akb_rc_bu_snap
           end
         end
         JOB_SNAP: begin
-          if (snap_answer) begin
+          if (job_abort) begin
+            job_q <= JOB_IDLE;
+          end else if (snap_answer) begin
             job_q  <= JOB_CALC;
             step_q <= '0;
           end
         end
         JOB_CALC: begin
-          if (step_q != 2'(LastCalc)) begin
-            step_q <= step_q + 2'd1;
-          end else if (!div_busy) begin
+          if (job_done || job_abort) begin
             job_q <= JOB_IDLE;
+          end else if (step_q != 2'(LastCalc) && !div_wait) begin
+            step_q <= step_q + 2'd1;
           end
         end
         default: job_q <= JOB_IDLE;
       endcase
 
-      if (snap_pending_q && snap_ready_i) begin
+      if (snap_take) begin
         snap_pending_q <= 1'b0;
         snap_wait_q    <= 1'b1;
       end
-      if (snap_answer) begin
+      if (snap_answer || (job_abort && job_q == JOB_SNAP)) begin
         snap_wait_q <= 1'b0;
       end
+
+      // answers of dropped jobs, in the order their requests were taken
+      discard_q <= discard_q + 2'((job_abort && job_q == JOB_SNAP) ? 1 : 0) -
+          2'((snap_rvalid_i && discard_q != '0) ? 1 : 0);
 
       // a first slice of the job's stream makes its picture old
       if (job_start) begin
@@ -230,11 +260,14 @@ module akb_rc_bu_snap
   assign guard_alpha  = BuGuardW'($signed({1'b0, job_pic.alpha}));
 
   // snapshot handshake
-  assign snap_valid_o = snap_pending_q;
+  // The feedback unit answers one snapshot at a time, so a new request waits
+  // for the answers of dropped jobs.
+  assign snap_valid_o = snap_pending_q && (discard_q == '0);
+  assign snap_take    = snap_valid_o && snap_ready_i;
   assign snap_req_o   = '{stream: pic_q.stream, pic_seq: pic_q.pic_seq};
 
   // The answer may come in the cycle the request is taken.
-  assign snap_answer  = snap_rvalid_i && (snap_wait_q || (snap_pending_q && snap_ready_i));
+  assign snap_answer  = snap_rvalid_i && (discard_q == '0) && (snap_wait_q || snap_take);
 
   // A picture whose first slice has not yet issued has no record back, so
   // its first snapshot is the empty one at the plan's position.
@@ -310,7 +343,9 @@ module akb_rc_bu_snap
   // The divider gives DIVC(6 * y, alpha) + 128 as the floor of
   // (6 * y + 129 * alpha - 1) / alpha, so the clamp of DIVC becomes the
   // divider's own floor at zero and saturation at 255.
-  assign div_start = (job_q == JOB_CALC) && (step_q == 2'd2) && rate_mode;
+  // A dropped job may leave the divider busy, so a new one waits for it.
+  assign div_wait  = (step_q == 2'd2) && rate_mode && div_busy;
+  assign div_start = (job_q == JOB_CALC) && (step_q == 2'd2) && rate_mode && !div_busy;
 
   always_comb begin
     logic signed [BuGuardW-1:0] y;
@@ -377,7 +412,8 @@ module akb_rc_bu_snap
   // checks
   /* verilator lint_off SYNCASYNCNET */
   `AKB_ASSERT_HANDSHAKE(a_snap, snap_valid_o, snap_ready_i, snap_req_o, clk_i, rst_ni)
-  `AKB_ASSERT(a_one_snapshot, snap_rvalid_i |-> snap_answer, clk_i, rst_ni)
+  `AKB_ASSERT(a_answer_expected, snap_rvalid_i |-> snap_answer || (discard_q != '0), clk_i, rst_ni)
+  `AKB_ASSERT(a_discard_bound, discard_q != 2'd3, clk_i, rst_ni)
   `AKB_ASSERT(a_answer_awaited, snap_answer |-> (job_q == JOB_SNAP), clk_i, rst_ni)
   `AKB_ASSERT(a_one_slot_per_picture, !(cur_match[0] && cur_match[1]), clk_i, rst_ni)
   `AKB_ASSERT(a_guard_quotient_ready, job_done && rate_mode |-> !div_busy, clk_i, rst_ni)
@@ -388,6 +424,8 @@ module akb_rc_bu_snap
   `AKB_COVER(c_bu_snap_next, job_start && !(cur_want_i && !cur_hit) && start_next, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_refresh, job_start && cur_hit && !start_next, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_reuse, use_i && cur_hit && cur_used, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_abort, job_abort, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_discard, snap_rvalid_i && (discard_q != '0), clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
