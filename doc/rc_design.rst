@@ -226,9 +226,21 @@ divider six. The snapshot side picks its work in this order:
 #. the picture being split, when one of its decisions waits or more are to
    come and it has no result
 #. the picture of the slice at the head of the slice queue, when that is a
-   first slice, or a later slice that follows a slice of another stream
+   first slice of a picture that will need a decision, or a later slice that
+   follows a slice of another stream
 #. a new snapshot for the picture being split, when its result was taken and
    more of its decisions are to come
+
+Work that no decision waits for gives way. A job is dropped when its picture
+is no longer wanted, or when it only refreshes a result while another wanted
+picture has none. The feedback unit answers one snapshot at a time, so a
+dropped job whose request it has taken still has its answer come back, and
+the next request goes out after that answer is thrown away. A decision whose
+picture has no result when its slice is taken therefore waits for the
+snapshot side's work: it takes up to 16 cycles when that work starts as the
+slice is taken, and about three cycles more when a refresh's snapshot is in
+flight at that moment. That happens only to a later slice of another stream
+that reaches the head of the slice queue as the slice before it ends.
 
 A first slice's picture has had no QP issued, so no record of it can have
 come back. Its first result is worked out from the empty snapshot at the
