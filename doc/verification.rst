@@ -892,7 +892,7 @@ and it failed the first slice at ctxIdx 3.
 
 The last full run was ``.ci/run`` in a fresh clone of the sources that
 carry Akebia-RC's basic-unit mend (the encoder's sources are those of
-release 1.1.1) with an empty ``HOME``, which ran ``make ci`` in about 35
+release 1.1.1) with an empty ``HOME``, which ran ``make ci`` in about 30
 minutes beside layout and equivalence runs on the same machine. Seed 1 was
 used throughout.
 

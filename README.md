@@ -307,13 +307,13 @@ Verilator see the same streams.
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +77.0 ps by the layout estimate; -99.1 ps by ideal clock (missed, see below); 80,030 cells, 31,960 um2 | `make synth-rc` |
 | Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +89.0 ps (WC), worst hold +9.0 ps (BC); worst path between instances +173.7 ps (setup, WC) and +11.5 ps (hold, BC); 72,360 cells synthesized, 108,379 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
-| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 53 minutes, when the checker's budget ran out (3,082 registers without a partner) | `make pnr PNR_UNITS=akb_rc_top` |
+| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 52 minutes, when the checker's budget ran out (3,082 registers without a partner) | `make pnr PNR_UNITS=akb_rc_top` |
 | Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +48.6 ps (`akb_rc_fb`, WC), worst hold +10.4 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted; the six units laid out on this revision, the issue-sums queue (`akb_fifo`, unchanged) in an earlier run | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved (the issue-sums queue in an earlier run) | `make pnr` |
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks) | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts, a rejected record closing its picture as aborted | proved | unbounded with 2 and 4 slices in flight | `make formal` |
-| Line and branch coverage of `rtl/rc` | 90% | 98.3% of lines, 97.3% of branches | `make coverage` |
+| Line and branch coverage of `rtl/rc` | 90% | 98.3% of lines, 97.4% of branches | `make coverage` |
 | Cover points of the test plan | all | all 85: the 42 cover properties of the test plan and the 43 bins of its three cover groups (`dv/rc/README.rst`) | `make coverage` |
 | Mutants | 30, at most two waived | 26 killed, M34 and M52 proved equivalent, M36 and M61 waived | `make mutants` |
 
