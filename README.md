@@ -368,7 +368,8 @@ Verilator see the same streams.
   equivalence checker found no relation between the registers of the whole
   block before its budget of an hour ran out (3,082 registers without a
   partner), and with its control rule off it gave no answer either, from
-  reset or from any power-up state. Each
+  reset or from any power-up state (tried on the netlist of the RTL just
+  before the last change to the basic-unit snapshot side). Each
   unit's routed netlist is proved, and the whole block's layout figures
   stand, but the netlist they describe still needs a passing proof. The
   routed netlists are not simulated, and the flow's sign-off DRC, LVS,
