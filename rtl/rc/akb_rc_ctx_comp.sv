@@ -90,6 +90,9 @@ module akb_rc_ctx_comp
   log_t p_complexity;
 
   // step registers
+  logic [31:0] refill_q;
+  logic [NmW-1:0] type_nonmb_q;
+  logic type_nonmb_valid_q;
   wide_t size_q;
   wide_t qp_level_q;
   wide_t nonmb_q;
@@ -170,18 +173,23 @@ module akb_rc_ctx_comp
           log_mb_q <= log_i;
           debt_decay_q <= wide_t'(model_i.debt) >>> cfg_i.vbr_decay;
           updated_q <= rate_mode_i && !lost_i && !invalid_i && !aborted_i && (mbs_i != '0);
+          // The type's NM and the refill are caught a step early to keep the
+          // type and mode selects out of the wide adds that follow.
+          refill_q <= refill_bits;
+          type_nonmb_q <= type_model_i.nonmb;
+          type_nonmb_valid_q <= type_model_i.nonmb_valid;
         end
         CompStart: begin
           cpb_left_q <= wide_t'(model_i.cpb) - size_q;
           size_less_rate_q <= size_q - wide_t'(cfg_i.rate_bits);
           debt_kept_q <= wide_t'(model_i.debt) - debt_decay_q;
-          nonmb_diff_q <= nonmb_q - wide_t'(type_model_i.nonmb);
+          nonmb_diff_q <= nonmb_q - wide_t'(type_nonmb_q);
         end
         CompFill: begin
-          cpb_full_q <= cpb_left_q + wide_t'(refill_bits);
+          cpb_full_q <= cpb_left_q + wide_t'(refill_q);
           debt_wide_q <= debt_kept_q + size_less_rate_q;
-          nonmb_wide_q <= type_model_i.nonmb_valid ?
-              wide_t'(type_model_i.nonmb) + (nonmb_diff_q >>> 2) : nonmb_q;
+          nonmb_wide_q <= type_nonmb_valid_q ?
+              wide_t'(type_nonmb_q) + (nonmb_diff_q >>> 2) : nonmb_q;
           underflow_q <= rate_mode_i && (cpb_left_q < 0);
         end
         CompOver: begin

@@ -131,6 +131,8 @@ module akb_rc_ctx_plan
   wide_t in_flight_base;
 
   // step registers
+  logic signed [11:0] ratio_q;
+  logic [NmW-1:0] type_nonmb_q;
   logic signed [MbW:0] remaining_q;
   wide_t proj_base_q;
   logic proj_lost_q;
@@ -379,8 +381,10 @@ module akb_rc_ctx_plan
           proj_lost_q <= snap_lost_i;
           snap_mbs_q <= snap_i.mbs != '0;
           rate_less_size_q <= wide_t'(cfg_i.rate_bits) - wide_t'(cfg_i.cpb_size);
-          side_bits_q <= wide_t'(extra_bits_i) +
-              (type_model_i.nonmb_valid ? wide_t'(type_model_i.nonmb) : '0);
+          // The type's NM and ratio are caught here and added a step or more
+          // later, to keep the type select out of the wide adds.
+          type_nonmb_q <= type_model_i.nonmb_valid ? type_model_i.nonmb : '0;
+          ratio_q <= ratio;
           tmin_q <= (cfg_i.tmin == '0) ? wide_t'(1) : wide_t'(cfg_i.tmin);
           round_q <= DivDenW'(alpha_i) + (DivDenW'(alpha_i) << 8);
           log_mbs_q <= log_i;
@@ -389,6 +393,7 @@ module akb_rc_ctx_plan
           qp_q <= clip(qcalc_t'(qps.constant), qp_lo_q, qp_hi_q);
           unmet_q <= 1'b0;
           log_slot_mbs_q <= log_i;
+          side_bits_q <= wide_t'(extra_bits_i) + wide_t'(type_nonmb_q);
         end
         PlanProjRem: log_remaining_q <= log_i;
         PlanProjLog: begin
@@ -446,7 +451,7 @@ module akb_rc_ctx_plan
           diff_lower_q <= complexity_q - long_log_t'(log_lower_q);
         end
         PlanTargetLog: begin
-          log_target_q <= log_t'(log_rate_q) + log_t'(ratio) + log_t'(product_i >>> 8);
+          log_target_q <= log_t'(log_rate_q) + log_t'(ratio_q) + log_t'(product_i >>> 8);
         end
         PlanTarget: target_q <= exp_i;
         PlanShare: share_wide_q <= wide_t'(target_q) - side_bits_q;
