@@ -71,6 +71,10 @@ $(call rc_add,target_latency,rc_target_latency,targets,)
 $(call rc_add,target_unit_end,rc_target_unit_end,targets,)
 $(call rc_add,slice_end,rc_slice_end,slice_end,)
 $(call rc_add,later_slice_gap,rc_later_slice_gap,later_slice_gap,)
+$(call rc_add,short_unit_gap,rc_short_unit_gap,later_slice_gap,)
+$(call rc_add,short_unit_gap_cqp1,rc_short_unit_gap_cqp1,later_slice_gap,)
+$(call rc_add,short_unit_gap_cqp2,rc_short_unit_gap_cqp2,later_slice_gap,)
+$(call rc_add,head_decision,rc_head_decision,head_decision,)
 
 # counters against their port events
 $(call rc_add,counter_timing,rc_counter_timing,counter_timing,)

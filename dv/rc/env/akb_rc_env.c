@@ -397,6 +397,10 @@ static int action_head, action_count;
 static int finished;
 static int any_lossy;
 
+/* The last action handed out is a wait. No activity may go ahead of the
+   requests after it, or the wait would never see the block idle. */
+static int wait_running;
+
 static rc_action *action_push(int kind, int arg0, int arg1)
 {
     rc_action *a = &actions[(action_head + action_count) % MAX_ACTIONS];
@@ -569,6 +573,13 @@ static void start_picture(rc_stream *st)
     double spread = case_int("act_spread_pct", 80) / 100.0;
     double level = 0;
     long act_sum = 0;
+
+    if (case_int("width_steps", 0)) {
+        int lo, hi;
+        case_range("width", 1, 8, &lo, &hi);
+        st->width = lo + st->pic_index % (hi - lo + 1);
+        st->pic_mbs = n = st->width * st->height;
+    }
 
     /* type in coding order */
     if (st->gop == GOP_INTRA || st->gop_pos == 0) st->pic_type = PIC_I;
@@ -839,10 +850,105 @@ static void restart_stream(rc_stream *st)
 }
 
 /* ---------------------------------------------------------------------- */
+/* groups of requests in a fixed order */
+
+#define MAX_ROLES 8
+#define MAX_GROUP_SLICES 16
+
+typedef struct {
+    char name[32];
+    int streams[MAX_STREAMS];
+    int count;
+} rc_role;
+
+static rc_role roles[MAX_ROLES];
+static int role_count;
+static int group_roles[MAX_GROUP_SLICES];
+static int group_slices, group_repeat;
+static long group_count, group_index;
+
+static int next_word(const char **p, char *out, int size)
+{
+    int len = 0;
+    while (**p && isspace((unsigned char)**p)) (*p)++;
+    while (**p && !isspace((unsigned char)**p)) {
+        if (len < size - 1) out[len++] = **p;
+        (*p)++;
+    }
+    out[len] = 0;
+    return len > 0;
+}
+
+/* With stream_order = groups, each group sends one request for every word
+   of group, the next slice of the stream that plays the word's role. The
+   streams of the roles (group.ROLE) take every combination in turn, the
+   first role changing slowest, each for group_repeat groups. */
+static int load_groups(void)
+{
+    const char *order = case_value("stream_order");
+    const char *list = case_value("group");
+    char word[32], key[48];
+    long combinations = 1;
+    role_count = group_slices = 0;
+    group_count = group_index = 0;
+    if (!order || strcmp(order, "groups") != 0) return 0;
+    while (list && next_word(&list, word, sizeof word)) {
+        int r = 0;
+        while (r < role_count && strcmp(roles[r].name, word) != 0) r++;
+        if (group_slices == MAX_GROUP_SLICES || (r == role_count && r == MAX_ROLES)) return -1;
+        if (r == role_count) {
+            const char *ids;
+            snprintf(roles[r].name, sizeof roles[r].name, "%s", word);
+            snprintf(key, sizeof key, "group.%s", word);
+            ids = case_value(key);
+            roles[r].count = 0;
+            while (ids && next_word(&ids, word, sizeof word)) {
+                const char *dots = strstr(word, "..");
+                int lo = atoi(word), hi = dots ? atoi(dots + 2) : lo;
+                for (int id = lo; id <= hi; id++) {
+                    if (id < 0 || id >= stream_count || roles[r].count == MAX_STREAMS) return -1;
+                    roles[r].streams[roles[r].count++] = id;
+                }
+            }
+            if (roles[r].count == 0) return -1;
+            combinations *= roles[r].count;
+            role_count++;
+        }
+        group_roles[group_slices++] = r;
+    }
+    if (group_slices == 0) return -1;
+    group_repeat = clampi(case_int("group_repeat", 1), 1, 1000000);
+    group_count = combinations * group_repeat;
+    return 0;
+}
+
+static rc_stream *group_stream(int role)
+{
+    long combination = group_index / group_repeat;
+    for (int r = role_count - 1; r > role; r--) combination /= roles[r].count;
+    return &streams[roles[role].streams[combination % roles[role].count]];
+}
+
+/* With group_idle set, every group starts on an idle block */
+static void plan_group(void)
+{
+    if (case_int("group_idle", 0)) action_push(RC_ACT_WAIT, RC_WAIT_ALL, 0);
+    for (int k = 0; k < group_slices; k++) {
+        rc_stream *st = group_stream(group_roles[k]);
+        key_stream = st->id;
+        if (!st->open) start_picture(st);
+        push_slice_request(st);
+    }
+    key_stream = -1;
+    group_index++;
+}
+
+/* ---------------------------------------------------------------------- */
 /* scenario */
 
 static int any_active(void)
 {
+    if (group_count > 0) return group_index < group_count;
     for (int i = 0; i < stream_count; i++)
         if (streams[i].open || streams[i].pictures_left > 0) return 1;
     return 0;
@@ -901,6 +1007,10 @@ static void plan_stream_actions(void)
         } else {
             action_push(RC_ACT_DONE, 0, 0);
         }
+        return;
+    }
+    if (group_count > 0) {
+        plan_group();
         return;
     }
 
@@ -1060,6 +1170,7 @@ int rc_env_open(const char *case_path, unsigned seed)
     slices_in_flight = clampi(case_int("build.SLICES_IN_FLIGHT", 32), 4, 64);
     fps = clampi(case_int("fps", 30), 1, 240);
     setup_streams(base);
+    if (load_groups() != 0) return -1;
     if (getenv("AKB_RC_SCENARIO") && !scenario_file) scenario_file = fopen(getenv("AKB_RC_SCENARIO"), "w");
     push_initial_commits();
     return 0;
@@ -1071,6 +1182,7 @@ int rc_env_param(const char *name)
     if (strcmp(name, "SLICES_IN_FLIGHT") == 0) return slices_in_flight;
     if (strcmp(name, "streams") == 0) return stream_count;
     if (strcmp(name, "uncommitted") == 0) return uncommitted_stream;
+    if (strcmp(name, "groups") == 0) return (int)group_count;
     return case_int(name, 0);
 }
 
@@ -1086,6 +1198,7 @@ void rc_env_reset(void)
     memset(requests_by_number, 0, sizeof requests_by_number);
     memset(answers_by_number, 0, sizeof answers_by_number);
     last_release = 0;
+    wait_running = 0;
     for (int i = 0; i < stream_count; i++) {
         rc_stream *st = &streams[i];
         if (st->open) st->pictures_left++;
@@ -1120,6 +1233,7 @@ int rc_env_next_action(uint32_t *data, uint32_t *cfg, int *arg0, int *arg1)
     memcpy(cfg, a->cfg, sizeof a->cfg);
     *arg0 = a->arg0;
     *arg1 = a->arg1;
+    wait_running = a->kind == RC_ACT_WAIT;
     if (a->kind != RC_ACT_DONE) {
         action_head = (action_head + 1) % MAX_ACTIONS;
         action_count--;
@@ -1188,7 +1302,7 @@ int rc_env_next_act(uint32_t *act, unsigned char *last)
     long offered = taken_seq;
     if (case_int("act_ahead", 0)) {
         while (act_seq < ring_count && slice_at(act_seq)->act_sent == slice_at(act_seq)->act_beats) act_seq++;
-        if (act_seq == ring_count) {
+        if (act_seq == ring_count && !wait_running) {
             if (action_count == 0) plan_actions();
             if (actions[action_head].kind == RC_ACT_REQ) hand_out(&actions[action_head]);
         }

@@ -73,9 +73,16 @@ package akb_rc_tb_pkg;
   localparam int CmdLimit = 16;
   localparam logic [31:0] ErrFirstMask = 32'h8000_FF0F;
 
-  // A later slice after a stream in basic units smaller than this is
-  // measured but not judged
-  localparam int ShortUnitLimit = 8;
+  // The request unit needs a few cycles to check and dispatch a slice,
+  // which the decision target leaves out. A later slice's decision is
+  // therefore judged only when its request was taken this many cycles
+  // before the first QP beat of the slice before it.
+  localparam int DecisionLead = 32;
+
+  // unit-size classes of the short-tail table
+  localparam int UnitClasses = 7;
+  localparam string UnitClassNames[UnitClasses] = '{"1", "2", "3..7", "8", "16", "32", "other"};
+  localparam string ModeNames[4] = '{"cqp", "cbr", "vbr", "cqp"};
 
   // bits of each CFG word that the stream configuration defines
   localparam logic [31:0] CfgMasks[12] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
@@ -102,6 +109,20 @@ package akb_rc_tb_pkg;
   localparam int RefusedOp0 = 11;
   localparam int RefusedOp6 = 12;
   localparam int RefusedOp7 = 13;
+
+  // A slice as the monitor sees it, from its request to its last QP beat
+  typedef struct {
+    int     stream;
+    int     mode;
+    int     unit;
+    int     mbs;
+    int     first_mb;
+    bit     first;
+    bit     held;
+    longint req_cycle;
+    longint start;
+    int     last_unit;
+  } rc_slice_seen;
 
   // A counter access in cycle H + offset of a port event in cycle H
   typedef struct {
@@ -421,36 +442,24 @@ package akb_rc_tb_pkg;
     rc_figure    slice_gap_unit_later;
     rc_figure    slice_gap_two_first;
     rc_figure    slice_gap_two_later;
-    rc_figure    slice_gap_short_units;
+    rc_figure    later_decision;
     rc_figure    slice_end_gap;
     rc_figure    boundary_first_gap;
     rc_figure    boundary_later_gap;
     bit          every_slice_gap;
     bit          boundary_report;
     bit          boundary_taken_early = 1;
-    longint      short_tail_later[3][4][2][2];
+    longint      short_tail_later[3][UnitClasses][2][2];
+    string       later_decision_worst;
+    longint      later_decision_counts[longint];
     longint      last_mbqp_cycle;
     bit          last_mbqp_tlast = 1;
-    int          slice_mbs_queue[$];
-    longint      slice_req_cycle[$];
-    bit          slice_held_queue[$];
-    bit          slice_first_queue[$];
-    int          slice_unit_queue[$];
-    int          slice_stream_queue[$];
-    int          slice_mode_queue[$];
-    bit          current_slice_held;
     int          pictures_open[256];
-    int          current_slice_mbs;
-    int          previous_slice_mbs;
-    int          current_slice_unit;
-    int          previous_slice_unit;
-    int          current_slice_stream;
-    int          previous_slice_stream;
-    int          current_slice_mode;
+    rc_slice_seen slice_queue[$];
+    rc_slice_seen current_slice;
+    rc_slice_seen previous_slice;
+    rc_slice_seen earlier_slice;
     int          current_unit_beats;
-    int          previous_last_unit;
-    longint      current_slice_start;
-    longint      previous_slice_start;
 
     // edges of the last handshake of each counted port and of the last
     // completed counter access
@@ -479,7 +488,7 @@ package akb_rc_tb_pkg;
       slice_gap_unit_later = new("slice_gap_after_one_mb_unit_later_cycles", 0);
       slice_gap_two_first = new("slice_gap_after_two_mb_unit_first_cycles", 0);
       slice_gap_two_later = new("slice_gap_after_two_mb_unit_later_cycles", 0);
-      slice_gap_short_units = new("slice_gap_after_short_units_later_cycles", 0);
+      later_decision = new("later_slice_decision_cycles", 16);
       slice_end_gap = new("slice_end_gap_cycles", 0);
       boundary_first_gap = new("first_slice_boundary_gap_cycles", 0);
       boundary_later_gap = new("later_slice_boundary_gap_cycles", 0);
@@ -504,13 +513,7 @@ package akb_rc_tb_pkg;
       records = 0;
       reports = 0;
       last_mbqp_tlast = 1;
-      slice_mbs_queue.delete();
-      slice_req_cycle.delete();
-      slice_held_queue.delete();
-      slice_first_queue.delete();
-      slice_unit_queue.delete();
-      slice_stream_queue.delete();
-      slice_mode_queue.delete();
+      slice_queue.delete();
       foreach (pictures_open[i]) pictures_open[i] = 0;
       request_cycle.delete();
       request_idle.delete();
@@ -677,52 +680,17 @@ package akb_rc_tb_pkg;
       end
     endfunction
 
-    // Gaps between QP beats. A slice boundary counts only when both slices
-    // have 64 macroblocks or more, the second was requested well before the
-    // first ended, and the second did not wait for the two-picture rule. A
-    // later slice needs a basic-unit decision, which a stream in units under
-    // ShortUnitLimit macroblocks may not give the time for, so its gap is
-    // then measured apart and not judged.
+    // Gaps between QP beats, inside a slice and at each slice start
     function void mbqp_timing(bit bu_start);
       longint gap = vif.cycle - last_mbqp_cycle - 1;
-      longint req_cycle = 0;
-      bit first = 0;
       if (last_mbqp_tlast) begin
-        previous_slice_mbs = current_slice_mbs;
-        previous_slice_unit = current_slice_unit;
-        previous_slice_start = current_slice_start;
-        previous_slice_stream = current_slice_stream;
-        previous_last_unit = current_unit_beats;
-        current_slice_mbs = 0;
-        current_slice_unit = 0;
-        current_slice_held = 0;
-        current_slice_start = vif.cycle;
-        if (slice_mbs_queue.size() != 0) begin
-          current_slice_mbs = slice_mbs_queue.pop_front();
-          req_cycle = slice_req_cycle.pop_front();
-          current_slice_held = slice_held_queue.pop_front();
-          first = slice_first_queue.pop_front();
-          current_slice_unit = slice_unit_queue.pop_front();
-          current_slice_stream = slice_stream_queue.pop_front();
-          current_slice_mode = slice_mode_queue.pop_front();
-        end
-        if (every_slice_gap && mbqp_beats > 1) slice_end_timing(gap, req_cycle, first);
-        if (measure && mbqp_beats > 1 && previous_slice_mbs >= 64 && current_slice_mbs >= 64
-            && req_cycle + 256 < last_mbqp_cycle) begin
-          if (current_slice_held)
-            $display("TB SLICE GAP excluded: slice at cycle %0d (gap %0d), its request at cycle %0d found two pictures of its stream in flight",
-                     vif.cycle, gap, req_cycle);
-          else if (!first && previous_slice_unit > 0 && previous_slice_unit < ShortUnitLimit)
-            slice_gap_short_units.add(gap, vif.cycle);
-          else begin
-            if (gap != 0)
-              $display("TB SLICE GAP %0d at cycle %0d: %s slice of stream %0d after stream %0d in units of %0d, the last one of %0d macroblock%s",
-                       gap, vif.cycle, first ? "first" : "later", current_slice_stream, previous_slice_stream,
-                       previous_slice_unit, previous_last_unit, previous_last_unit == 1 ? "" : "s");
-            slice_gap.add(gap, vif.cycle);
-            short_tail_gap(gap, first);
-          end
-        end
+        current_slice.last_unit = current_unit_beats;
+        earlier_slice = previous_slice;
+        previous_slice = current_slice;
+        current_slice = '{default: 0};
+        if (slice_queue.size() != 0) current_slice = slice_queue.pop_front();
+        current_slice.start = vif.cycle;
+        if (mbqp_beats > 1) slice_timing(gap);
       end else if (measure) begin
         if (bu_start) bu_gap.add(gap, vif.cycle);
         else mbqp_gap.add(gap, vif.cycle);
@@ -730,42 +698,90 @@ package akb_rc_tb_pkg;
       current_unit_beats = bu_start ? 1 : current_unit_beats + 1;
     endfunction
 
+    function string slice_text(rc_slice_seen slice);
+      return $sformatf("stream %0d (%s, units of %0d, %0d macroblock%s from %0d)", slice.stream,
+                       ModeNames[slice.mode], slice.unit, slice.mbs, slice.mbs == 1 ? "" : "s", slice.first_mb);
+    endfunction
+
+    // A boundary counts as back-to-back only when both slices have 64
+    // macroblocks or more, the second was requested well before the first
+    // ended, and the second did not wait for the two-picture rule
+    function void slice_timing(longint gap);
+      bit first = current_slice.first;
+      if (every_slice_gap) slice_end_timing(gap);
+      if (!measure) return;
+      if (!first && current_slice.req_cycle + DecisionLead < previous_slice.start) later_decision_gap(gap);
+      if (previous_slice.mbs < 64 || current_slice.mbs < 64 || current_slice.req_cycle + 256 >= last_mbqp_cycle)
+        return;
+      if (current_slice.held) begin
+        $display("TB SLICE GAP excluded: slice at cycle %0d (gap %0d), its request at cycle %0d found two pictures of its stream in flight",
+                 vif.cycle, gap, current_slice.req_cycle);
+        return;
+      end
+      if (gap != 0)
+        $display("TB SLICE GAP %0d at cycle %0d: %s slice of %s after %s, whose last unit is %0d macroblock%s", gap,
+                 vif.cycle, first ? "first" : "later", slice_text(current_slice), slice_text(previous_slice),
+                 previous_slice.last_unit, previous_slice.last_unit == 1 ? "" : "s");
+      slice_gap.add(gap, vif.cycle);
+      short_tail_gap(gap, first);
+    endfunction
+
+    // The first unit of a later slice starts with a decision, whatever the
+    // slice before it was
+    function void later_decision_gap(longint gap);
+      string text = $sformatf("at cycle %0d, later slice of %s after %s, and before it %s", vif.cycle,
+                              slice_text(current_slice), slice_text(previous_slice), slice_text(earlier_slice));
+      if (later_decision.samples == 0 || gap > later_decision.worst) later_decision_worst = text;
+      later_decision.add(gap, vif.cycle);
+      if (later_decision_counts.exists(gap)) later_decision_counts[gap]++;
+      else later_decision_counts[gap] = 1;
+      if (gap > later_decision.limit)
+        $display("TB LATER DECISION %0d idle cycles %s", gap, text);
+    endfunction
+
+    function int unit_class(int unit);
+      if (unit >= 1 && unit <= 2) return unit - 1;
+      if (unit >= 3 && unit <= 7) return 2;
+      return unit == 8 ? 3 : unit == 16 ? 4 : unit == 32 ? 5 : 6;
+    endfunction
+
     // Judged boundaries after a last unit of one or two macroblocks, and the
-    // later ones among them by mode, unit size (8, 16, 32, other), last
-    // unit and whether the slice before was of the same stream
+    // later ones among them by mode, unit-size class, last unit and whether
+    // the slice before was of the same stream
     function void short_tail_gap(longint gap, bit first);
-      int unit_index;
-      if (previous_last_unit == 1) begin
+      int tail = previous_slice.last_unit;
+      if (tail == 1) begin
         if (first) slice_gap_unit_first.add(gap, vif.cycle);
         else slice_gap_unit_later.add(gap, vif.cycle);
       end
-      if (previous_last_unit == 2) begin
+      if (tail == 2) begin
         if (first) slice_gap_two_first.add(gap, vif.cycle);
         else slice_gap_two_later.add(gap, vif.cycle);
       end
-      if (first || previous_last_unit < 1 || previous_last_unit > 2) return;
-      unit_index = previous_slice_unit == 8 ? 0 : previous_slice_unit == 16 ? 1 : previous_slice_unit == 32 ? 2 : 3;
-      short_tail_later[current_slice_mode == 1 ? 1 : current_slice_mode == 2 ? 2 : 0][unit_index]
-                      [previous_last_unit - 1][current_slice_stream != previous_slice_stream]++;
+      if (first || tail < 1 || tail > 2) return;
+      short_tail_later[current_slice.mode == 1 ? 1 : current_slice.mode == 2 ? 2 : 0][unit_class(previous_slice.unit)]
+                      [tail-1][current_slice.stream != previous_slice.stream]++;
     endfunction
 
     // Every slice boundary, whatever the sizes. For the slice_end case the
     // later slice must have been taken before the first QP beat of the one
     // before.
-    function void slice_end_timing(longint gap, longint req_cycle, bit first);
+    function void slice_end_timing(longint gap);
+      bit first = current_slice.first;
+      int tail = previous_slice.last_unit;
       slice_end_gap.add(gap, vif.cycle);
       if (first) boundary_first_gap.add(gap, vif.cycle);
       else boundary_later_gap.add(gap, vif.cycle);
       if (boundary_report)
         $display("TB SLICE BOUNDARY %s slice of stream %0d (%0d macroblocks, taken at cycle %0d) after a last unit of %0d macroblock%s: last beat at cycle %0d, first beat expected at cycle %0d, seen at cycle %0d",
-                 first ? "first" : "later", current_slice_stream, current_slice_mbs, req_cycle, previous_last_unit,
-                 previous_last_unit == 1 ? "" : "s", last_mbqp_cycle, last_mbqp_cycle + 1, vif.cycle);
+                 first ? "first" : "later", current_slice.stream, current_slice.mbs, current_slice.req_cycle, tail,
+                 tail == 1 ? "" : "s", last_mbqp_cycle, last_mbqp_cycle + 1, vif.cycle);
       if (gap != 0)
         rc_log::fail($sformatf("%s slice of stream %0d at cycle %0d: first QP beat expected at cycle %0d, %0d cycles late",
-                               first ? "first" : "later", current_slice_stream, vif.cycle, last_mbqp_cycle + 1, gap));
-      if (boundary_taken_early && req_cycle >= previous_slice_start)
+                               first ? "first" : "later", current_slice.stream, vif.cycle, last_mbqp_cycle + 1, gap));
+      if (boundary_taken_early && current_slice.req_cycle >= previous_slice.start)
         rc_log::fail($sformatf("slice at cycle %0d was taken at cycle %0d, after the slice before began at cycle %0d",
-                               vif.cycle, req_cycle, previous_slice_start));
+                               vif.cycle, current_slice.req_cycle, previous_slice.start));
     endfunction
 
     function void input_edge();
@@ -780,13 +796,9 @@ package akb_rc_tb_pkg;
         rc_env_req_taken();
         request_cycle.push_back(vif.cycle);
         request_idle.push_back(requests == answers + 1 && vif.cycle - last_busy > 32);
-        slice_mbs_queue.push_back(req[99:82]);
-        slice_req_cycle.push_back(vif.cycle);
-        slice_held_queue.push_back(req[11] && pictures_open[req[7:0]] >= 2);
-        slice_first_queue.push_back(req[11]);
-        slice_unit_queue.push_back(stream_cfg[req[7:0]][31:16]);
-        slice_stream_queue.push_back(req[7:0]);
-        slice_mode_queue.push_back(stream_cfg[req[7:0]][2:1]);
+        slice_queue.push_back('{stream: req[7:0], mode: stream_cfg[req[7:0]][2:1], unit: stream_cfg[req[7:0]][31:16],
+                                mbs: req[99:82], first_mb: req[81:64], first: req[11],
+                                held: req[11] && pictures_open[req[7:0]] >= 2, req_cycle: vif.cycle, default: 0});
         request_edge = vif.cycle;
         if (req[11]) pictures_open[req[7:0]]++;
       end
@@ -809,6 +821,13 @@ package akb_rc_tb_pkg;
       end
       if (vif.stat_tvalid === 1'b1 || vif.mbqp_tvalid === 1'b1 || vif.rpt_tvalid === 1'b1 || requests != answers)
         last_busy = vif.cycle;
+    endfunction
+
+    function void restart_offers();
+      req_offered = 0;
+      act_offered = 0;
+      req_idle = 0;
+      act_idle = 0;
     endfunction
 
     function void offer_gaps(bit valid, bit ready, ref bit offered, ref longint idle, ref longint gaps);
@@ -866,6 +885,7 @@ package akb_rc_tb_pkg;
     rc_probe     report_probes[$];
     int          probes_run;
     bit          skip_start_registers;
+    bit          offers_per_group;
 
     function new(virtual akb_rc_tb_if vif, int num_streams, int slices_in_flight);
       this.vif = vif;
@@ -1290,7 +1310,10 @@ package akb_rc_tb_pkg;
         case (kind)
           ActReq: if (request_probes.size() != 0) probe_request(data); else send_request(data);
           ActCmd: command(arg0, arg1, data, cfg);
-          ActWait: wait_for(arg0, arg1);
+          ActWait: begin
+            wait_for(arg0, arg1);
+            if (offers_per_group) mon.restart_offers();
+          end
           default: break;
         endcase
         if (epoch != start_epoch) break;
@@ -1528,24 +1551,25 @@ package akb_rc_tb_pkg;
 
     // Port targets. The case names the figures that must have samples.
     function void check_port_targets();
-      rc_figure figures[9] = '{mon.mbqp_gap, mon.bu_gap, mon.slice_gap, mon.sqp_latency, mon.stat_stalls,
-                               mon.slice_gap_unit_first, mon.slice_gap_unit_later, mon.slice_gap_two_first,
-                               mon.slice_gap_two_later};
-      string keys[9] = '{"target.mbqp", "target.bu", "target.slice", "target.sqp", "target.stat",
-                         "target.slice_unit_first", "target.slice_unit_later", "target.slice_two_first",
-                         "target.slice_two_later"};
+      rc_figure figures[10] = '{mon.mbqp_gap, mon.bu_gap, mon.slice_gap, mon.sqp_latency, mon.stat_stalls,
+                                mon.slice_gap_unit_first, mon.slice_gap_unit_later, mon.slice_gap_two_first,
+                                mon.slice_gap_two_later, mon.later_decision};
+      string keys[10] = '{"target.mbqp", "target.bu", "target.slice", "target.sqp", "target.stat",
+                          "target.slice_unit_first", "target.slice_unit_later", "target.slice_two_first",
+                          "target.slice_two_later", "target.later_decision"};
+      string line;
       if (mon.slice_gap_unit_first.samples != 0 || mon.slice_gap_unit_later.samples != 0)
         $display("TB SLICE GAP after a one-macroblock unit: %0d first slices, %0d later slices measured",
                  mon.slice_gap_unit_first.samples, mon.slice_gap_unit_later.samples);
       if (mon.slice_gap_two_first.samples != 0 || mon.slice_gap_two_later.samples != 0)
         $display("TB SLICE GAP after a two-macroblock unit: %0d first slices, %0d later slices measured",
                  mon.slice_gap_two_first.samples, mon.slice_gap_two_later.samples);
-      if (mon.slice_gap_short_units.samples != 0) begin
-        $display("TB SLICE GAP not judged: %0d later slices after units under %0d macroblocks, worst %0d at cycle %0d",
-                 mon.slice_gap_short_units.samples, ShortUnitLimit, mon.slice_gap_short_units.worst,
-                 mon.slice_gap_short_units.worst_cycle);
-        $display("TARGET %s %0d %0d not judged", mon.slice_gap_short_units.name, mon.slice_gap_short_units.worst,
-                 mon.slice_gap_short_units.limit);
+      if (mon.later_decision.samples != 0) begin
+        line = "TB LATER DECISION idle cycles:";
+        foreach (mon.later_decision_counts[gap]) line = {line, $sformatf(" %0d x%0d", gap, mon.later_decision_counts[gap])};
+        $display("%s", line);
+        $display("TB LATER DECISION %0d later slices judged, worst %0d idle cycles %s", mon.later_decision.samples,
+                 mon.later_decision.worst, mon.later_decision_worst);
       end
       foreach (figures[i]) begin
         figures[i].print();
@@ -1558,29 +1582,36 @@ package akb_rc_tb_pkg;
       check_short_tail_classes();
     endfunction
 
+    // Classes that target.slice_short_tails asks for. A unit of one
+    // macroblock cannot end in two, and CQP is asked for in units of 1, 2,
+    // 8, 16 and 32 only.
+    function bit short_tail_required(int mode, int unit, int tail);
+      if (UnitClassNames[unit] == "other" || (UnitClassNames[unit] == "1" && tail == 1)) return 0;
+      return mode != 0 || UnitClassNames[unit] != "3..7";
+    endfunction
+
     // Judged later slices after last units of one and two macroblocks, by
-    // the later slice's mode and the unit size of the slice before. With
-    // target.slice_short_tails every class of units of 8, 16 and 32 must
-    // have a sample after a slice of its own stream and of another.
+    // the later slice's mode and the unit-size class of the slice before.
+    // Each class asked for must have a sample after a slice of its own
+    // stream and after one of another.
     function void check_short_tail_classes();
-      string modes[3] = '{"cqp", "cbr", "vbr"};
-      string units[4] = '{"8", "16", "32", "other"};
       string line;
       longint total = 0;
+      bit required = rc_env_param("target.slice_short_tails") != 0;
       foreach (mon.short_tail_later[m, u, t, o]) total += mon.short_tail_later[m][u][t][o];
-      if (total == 0 && rc_env_param("target.slice_short_tails") == 0) return;
+      if (total == 0 && !required) return;
       for (int m = 0; m < 3; m++) begin
-        line = $sformatf("TB SLICE GAP later slices in %s after", modes[m]);
-        for (int u = 0; u < 4; u++)
+        line = $sformatf("TB SLICE GAP later slices in %s after", ModeNames[m]);
+        for (int u = 0; u < UnitClasses; u++)
           for (int t = 0; t < 2; t++) begin
-            if (u < 3 || mon.short_tail_later[m][u][t][0] + mon.short_tail_later[m][u][t][1] != 0)
-              line = {line, $sformatf(" %s/%0d %0d+%0d", units[u], t + 1, mon.short_tail_later[m][u][t][0],
+            if (short_tail_required(m, u, t) || mon.short_tail_later[m][u][t][0] + mon.short_tail_later[m][u][t][1] != 0)
+              line = {line, $sformatf(" %s/%0d %0d+%0d", UnitClassNames[u], t + 1, mon.short_tail_later[m][u][t][0],
                                       mon.short_tail_later[m][u][t][1])};
-            if (u < 3 && rc_env_param("target.slice_short_tails") != 0)
+            if (required && short_tail_required(m, u, t))
               for (int o = 0; o < 2; o++)
                 if (mon.short_tail_later[m][u][t][o] == 0)
                   rc_log::fail($sformatf("no judged later slice in %s after a last unit of %0d in units of %s, the slice before of %s stream",
-                                         modes[m], t + 1, units[u], o ? "another" : "the same"));
+                                         ModeNames[m], t + 1, UnitClassNames[u], o ? "another" : "the same"));
           end
         $display("%s", line);
       end
@@ -1686,6 +1717,22 @@ package akb_rc_tb_pkg;
         rc_log::fail("requests or activity were not offered without a break");
     endtask
 
+    // Groups of requests in a fixed order, each group on an idle block. The
+    // requests and activity of each group must be offered without a break,
+    // and the decision of every group's later slice must have been judged.
+    task test_head_decision();
+      int groups = rc_env_param("groups");
+      offers_per_group = 1;
+      test_targets();
+      $display("TB OFFER request gaps %0d, activity gaps %0d", mon.req_offer_gaps, mon.act_offer_gaps);
+      $display("TB GROUPS %0d, later slices judged %0d", groups, mon.later_decision.samples);
+      if (groups == 0) rc_log::fail("the case sends no groups of requests");
+      else if (mon.later_decision.samples != groups)
+        rc_log::fail($sformatf("%0d later slice decisions judged in %0d groups", mon.later_decision.samples, groups));
+      if (mon.req_offer_gaps != 0 || mon.act_offer_gaps != 0)
+        rc_log::fail("requests or activity of a group were not offered without a break");
+    endtask
+
     // Every slice boundary fails at once when it has a gap
     task test_slice_end();
       mon.every_slice_gap = 1;
@@ -1755,6 +1802,7 @@ package akb_rc_tb_pkg;
         "targets": test_targets();
         "slice_end": test_slice_end();
         "later_slice_gap": test_later_slice_gap();
+        "head_decision": test_head_decision();
         "counter_timing": test_counter_timing();
         default: $fatal(1, "unknown test %s", opt.test);
       endcase
