@@ -1,54 +1,99 @@
 // Top-level testbench classes for akb_rc
 package akb_rc_tb_pkg;
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   // scenario generator and encoder model
-  import "DPI-C" function int rc_env_open(input string case_path, input int unsigned seed);
+  import "DPI-C" function int rc_env_open(
+    input string case_path,
+    input int unsigned seed
+  );
   import "DPI-C" function int rc_env_param(input string name);
   import "DPI-C" function void rc_env_reset();
-  import "DPI-C" function int rc_env_next_action(output bit [127:0] data, output bit [383:0] cfg, output int arg0,
-                                                 output int arg1);
-  import "DPI-C" function int rc_env_wait_done(input int kind, input int stream);
+  import "DPI-C" function int rc_env_next_action(
+    output bit [127:0] data,
+    output bit [383:0] cfg,
+    output int arg0,
+    output int arg1
+  );
+  import "DPI-C" function int rc_env_wait_done(
+    input int kind,
+    input int stream
+  );
   import "DPI-C" function void rc_env_req_taken();
-  import "DPI-C" function void rc_env_cmd_done(input int op, input int stream, input int refused);
-  import "DPI-C" function int rc_env_next_act(output bit [31:0] act, output bit last);
+  import "DPI-C" function void rc_env_cmd_done(
+    input int op,
+    input int stream,
+    input int refused
+  );
+  import "DPI-C" function int rc_env_next_act(
+    output bit [31:0] act,
+    output bit last
+  );
   import "DPI-C" function void rc_env_on_sqp(input bit [127:0] sqp);
-  import "DPI-C" function void rc_env_on_mbqp(input bit [63:0] mbqp, input bit last, input longint cycle);
-  import "DPI-C" function int rc_env_next_stat(input longint cycle, output bit [63:0] rec, output int measure);
+  import "DPI-C" function void rc_env_on_mbqp(
+    input bit [63:0] mbqp,
+    input bit last,
+    input longint cycle
+  );
+  import "DPI-C" function int rc_env_next_stat(
+    input longint cycle,
+    output bit [63:0] rec,
+    output int measure
+  );
   import "DPI-C" function void rc_env_on_report(input bit [255:0] rpt);
   import "DPI-C" function int rc_env_busy();
-  import "DPI-C" function int rc_env_act_count_slices(input int error, input int late);
+  import "DPI-C" function int rc_env_act_count_slices(
+    input int error,
+    input int late
+  );
   import "DPI-C" function string rc_env_state();
   import "DPI-C" function string rc_env_target(input int index);
 
   // reference model
-  import "DPI-C" function void rc_model_reset(input int num_streams, input int slices_in_flight);
-  import "DPI-C" function void rc_model_commit(input int stream, input bit [383:0] cfg);
+  import "DPI-C" function void rc_model_reset(
+    input int num_streams,
+    input int slices_in_flight
+  );
+  import "DPI-C" function void rc_model_commit(
+    input int stream,
+    input bit [383:0] cfg
+  );
   import "DPI-C" function int rc_model_init(input int stream);
   import "DPI-C" function void rc_model_abandon(input int stream);
   import "DPI-C" function void rc_model_flush_all();
   import "DPI-C" function int rc_model_read(input int stream);
   import "DPI-C" function void rc_model_refuse(input int stream);
   import "DPI-C" function void rc_model_request(input bit [127:0] req);
-  import "DPI-C" function void rc_model_activity(input bit [31:0] act, input int last);
+  import "DPI-C" function void rc_model_activity(
+    input bit [31:0] act,
+    input int last
+  );
   import "DPI-C" function void rc_model_stat(input bit [63:0] rec);
   import "DPI-C" function int rc_model_check_sqp(input bit [127:0] sqp);
-  import "DPI-C" function int rc_model_check_mbqp(input bit [63:0] mbqp, input int last);
+  import "DPI-C" function int rc_model_check_mbqp(
+    input bit [63:0] mbqp,
+    input int last
+  );
   import "DPI-C" function int rc_model_check_rpt(input bit [255:0] rpt);
   import "DPI-C" function string rc_model_error();
   import "DPI-C" function int rc_model_finish();
   import "DPI-C" function int rc_model_pending();
   import "DPI-C" function int rc_model_failures();
   import "DPI-C" function int rc_model_undecided_stream();
-  import "DPI-C" function void rc_model_orders(output int unsigned marked, output int unsigned unmarked,
-                                               output int unsigned either);
+  import "DPI-C" function void rc_model_orders(
+    output int unsigned marked,
+    output int unsigned unmarked,
+    output int unsigned either
+  );
   import "DPI-C" function int unsigned rc_model_err_bits();
   import "DPI-C" function void rc_model_clear_err(input int unsigned bits);
   import "DPI-C" function void rc_model_edge(input longint cycle);
   import "DPI-C" function int rc_model_check_err_first(input int unsigned value);
   import "DPI-C" function int unsigned rc_model_counter(input int index);
-  import "DPI-C" function void rc_model_write_counter(input int index, input int unsigned value);
+  import "DPI-C" function void rc_model_write_counter(
+    input int index,
+    input int unsigned value
+  );
 
   // register map
   localparam logic [11:0] RegId = 12'h000;
@@ -64,11 +109,30 @@ package akb_rc_tb_pkg;
   localparam logic [11:0] RegCfg0 = 12'h040;
   localparam logic [11:0] RegCounter0 = 12'h080;
   localparam int NumCounters = 7;
-  localparam string CounterNames[NumCounters] = '{"CNT_REQUESTS", "CNT_PICTURES", "CNT_RECORDS", "CNT_LOST",
-                                                  "CNT_UNDERFLOWS", "CNT_OVERFLOWS", "CNT_STUFFING"};
-  localparam string ErrNames[13] = '{"REQ_STREAM", "REQ_DISABLED", "REQ_TYPE", "REQ_RANGE", "REQ_ORDER", "ACT_COUNT",
-                                     "STAT_LOST", "STAT_STRAY", "STAT_MBCOUNT", "STAT_ABORTED", "CMD_REFUSED",
-                                     "CPB_UNDERFLOW", "BOUND_UNMET"};
+  localparam string CounterNames[NumCounters] = '{
+      "CNT_REQUESTS",
+      "CNT_PICTURES",
+      "CNT_RECORDS",
+      "CNT_LOST",
+      "CNT_UNDERFLOWS",
+      "CNT_OVERFLOWS",
+      "CNT_STUFFING"
+  };
+  localparam string ErrNames[13] = '{
+      "REQ_STREAM",
+      "REQ_DISABLED",
+      "REQ_TYPE",
+      "REQ_RANGE",
+      "REQ_ORDER",
+      "ACT_COUNT",
+      "STAT_LOST",
+      "STAT_STRAY",
+      "STAT_MBCOUNT",
+      "STAT_ABORTED",
+      "CMD_REFUSED",
+      "CPB_UNDERFLOW",
+      "BOUND_UNMET"
+  };
   localparam logic [31:0] ErrMask = 32'h0000_1FFF;
   localparam int CmdLimit = 16;
   localparam logic [31:0] ErrFirstMask = 32'h8000_FF0F;
@@ -85,9 +149,20 @@ package akb_rc_tb_pkg;
   localparam string ModeNames[4] = '{"cqp", "cbr", "vbr", "cqp"};
 
   // bits of each CFG word that the stream configuration defines
-  localparam logic [31:0] CfgMasks[12] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-                                           32'h3FFF_FFFF, 32'h00FF_FFFF, 32'h7FFF_FFFF, 32'hFFFF_FFFF, 32'h7F7F_7F7F,
-                                           32'h7F7F_7F7F, 32'h7F7F_7F7F};
+  localparam logic [31:0] CfgMasks[12] = '{
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h3FFF_FFFF,
+      32'h00FF_FFFF,
+      32'h7FFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h7F7F_7F7F,
+      32'h7F7F_7F7F,
+      32'h7F7F_7F7F
+  };
 
   // actions of the scenario generator
   localparam int ActDone = 0;
@@ -132,18 +207,18 @@ package akb_rc_tb_pkg;
 
   // Run options from plusargs
   class rc_options;
-    string       case_path = "";
-    string       case_name = "";
-    int unsigned seed = 1;
-    string       test = "mix";
-    int          gap_pct = 20;
-    int          bp_pct = 20;
-    longint      max_cycles = 4_000_000;
-    int          stall_cycles = 30_000;
-    int          max_errors = 3;
-    int          resets = 0;
+    string       case_path       = "";
+    string       case_name       = "";
+    int unsigned seed            = 1;
+    string       test            = "mix";
+    int          gap_pct         = 20;
+    int          bp_pct          = 20;
+    longint      max_cycles      = 4_000_000;
+    int          stall_cycles    = 30_000;
+    int          max_errors      = 3;
+    int          resets          = 0;
     int          busy_commit_pct = 0;
-    int          early_cmd_pct = 0;
+    int          early_cmd_pct   = 0;
 
     function void load();
       void'($value$plusargs("CASE=%s", case_path));
@@ -201,7 +276,7 @@ package akb_rc_tb_pkg;
     longint samples;
 
     function new(string name, longint limit);
-      this.name = name;
+      this.name  = name;
       this.limit = limit;
     endfunction
 
@@ -214,7 +289,8 @@ package akb_rc_tb_pkg;
     endfunction
 
     function void print();
-      if (samples != 0) $display("TARGET %s %0d %0d %s", name, worst, limit, worst <= limit ? "pass" : "fail");
+      if (samples != 0)
+        $display("TARGET %s %0d %0d %s", name, worst, limit, worst <= limit ? "pass" : "fail");
     endfunction
 
   endclass
@@ -227,17 +303,8 @@ package akb_rc_tb_pkg;
     int outcome;
 
     covergroup cg_rc_plan;
-      cp_mode: coverpoint mode {
-        bins cqp = {0};
-        bins cbr = {1};
-        bins vbr = {2};
-      }
-      cp_picture: coverpoint picture {
-        bins i = {0};
-        bins p = {1};
-        bins b = {2};
-        bins idr = {3};
-      }
+      cp_mode: coverpoint mode {bins cqp = {0}; bins cbr = {1}; bins vbr = {2};}
+      cp_picture: coverpoint picture {bins i = {0}; bins p = {1}; bins b = {2}; bins idr = {3};}
       x_mode_picture: cross cp_mode, cp_picture;
     endgroup
 
@@ -278,8 +345,8 @@ package akb_rc_tb_pkg;
 
     function new();
       cg_rc_plan = new;
-      cg_rc_err = new;
-      cg_rc_cmd = new;
+      cg_rc_err  = new;
+      cg_rc_cmd  = new;
     endfunction
 
     // An IDR picture is counted apart from the other I pictures
@@ -310,13 +377,13 @@ package akb_rc_tb_pkg;
 
   // APB4 requester
   class rc_apb;
-    virtual akb_rc_tb_if vif;
-    logic [31:0] rdata;
-    bit          slverr;
-    bit          timed_out;
-    bit          interrupted;
-    int          epoch;
-    int          waited;
+    virtual akb_rc_tb_if        vif;
+    logic                [31:0] rdata;
+    bit                         slverr;
+    bit                         timed_out;
+    bit                         interrupted;
+    int                         epoch;
+    int                         waited;
 
     function new(virtual akb_rc_tb_if vif);
       this.vif = vif;
@@ -334,7 +401,8 @@ package akb_rc_tb_pkg;
 
     // Setup and access phases. A reset during the access ends it at once;
     // max_wait counts the access-phase cycles with pready low.
-    task access(logic [11:0] addr, bit write, logic [31:0] data, int max_wait = 16, logic [3:0] strb = 4'hF);
+    task access (logic [11:0] addr, bit write, logic [31:0] data, int max_wait = 16,
+                 logic [3:0] strb = 4'hF);
       int start_epoch = epoch;
       timed_out = 0;
       interrupted = 0;
@@ -362,25 +430,25 @@ package akb_rc_tb_pkg;
           rc_log::fail($sformatf("APB access to %03x took more than %0d cycles", addr, max_wait));
         end
       end
-      rdata = vif.prdata;
+      rdata  = vif.prdata;
       slverr = vif.pslverr;
       idle();
     endtask
 
     task read(logic [11:0] addr, output logic [31:0] data);
-      access(addr, 0, '0);
+      access (addr, 0, '0);
       data = rdata;
       if (slverr) rc_log::fail($sformatf("read of %03x completed with pslverr", addr));
     endtask
 
     task write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
-      access(addr, 1, data, 16, strb);
+      access (addr, 1, data, 16, strb);
       if (slverr) rc_log::fail($sformatf("write of %03x completed with pslverr", addr));
     endtask
 
     // an access that must complete with pslverr
     task expect_error(logic [11:0] addr, bit write, logic [31:0] data, string what);
-      access(addr, write, data);
+      access (addr, write, data);
       if (!interrupted && !slverr)
         rc_log::fail($sformatf("%s of %03x completed without pslverr", what, addr));
     endtask
@@ -391,8 +459,13 @@ package akb_rc_tb_pkg;
       read(addr, data);
       if (interrupted) return;
       if ((data & reserved) !== 0)
-        rc_log::fail($sformatf("%s: register %03x reads %08x, bits %08x are not defined and must be zero", what,
-                               addr, data, data & reserved));
+        rc_log::fail($sformatf(
+                     "%s: register %03x reads %08x, bits %08x are not defined and must be zero",
+                     what,
+                     addr,
+                     data,
+                     data & reserved
+                     ));
     endtask
 
     task expect_read(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, string what);
@@ -400,8 +473,14 @@ package akb_rc_tb_pkg;
       read(addr, data);
       if (interrupted) return;
       if ((data & mask) !== (expected & mask))
-        rc_log::fail($sformatf("%s: register %03x reads %08x, expected %08x (mask %08x)", what, addr, data, expected,
-                               mask));
+        rc_log::fail($sformatf(
+                     "%s: register %03x reads %08x, expected %08x (mask %08x)",
+                     what,
+                     addr,
+                     data,
+                     expected,
+                     mask
+                     ));
     endtask
   endclass
 
@@ -411,72 +490,72 @@ package akb_rc_tb_pkg;
   // output may carry a beat taken at the same edge.
   class rc_monitor;
     virtual akb_rc_tb_if vif;
-    int          num_streams;
-    bit          measure;
+    int num_streams;
+    bit measure;
 
     // configuration shadow and command bookkeeping
     logic [31:0] staging[12];
-    bit [383:0]  stream_cfg[256];
+    bit [383:0] stream_cfg[256];
     logic [15:0] stream_gen[256];
-    int          model_failures;
-    rc_coverage  cov;
-    int          plan_mode[int];
-    bit [127:0]  request_words[$];
-    bit          cmd_active;
-    int          cmd_op;
-    longint      cmd_start;
+    int model_failures;
+    rc_coverage cov;
+    int plan_mode[int];
+    bit [127:0] request_words[$];
+    bit cmd_active;
+    int cmd_op;
+    longint cmd_start;
 
     // counts since the last reset
-    longint      requests, answers, act_beats, mbqp_beats, records, reports;
-    longint      last_output;
-    longint      mismatches;
+    longint requests, answers, act_beats, mbqp_beats, records, reports;
+    longint last_output;
+    longint mismatches;
 
     // port measurements
-    rc_figure    mbqp_gap;
-    rc_figure    bu_gap;
-    rc_figure    slice_gap;
-    rc_figure    sqp_latency;
-    rc_figure    stat_stalls;
-    rc_figure    cmd_time;
-    rc_figure    slice_gap_unit_first;
-    rc_figure    slice_gap_unit_later;
-    rc_figure    slice_gap_two_first;
-    rc_figure    slice_gap_two_later;
-    rc_figure    later_decision;
-    rc_figure    slice_end_gap;
-    rc_figure    boundary_first_gap;
-    rc_figure    boundary_later_gap;
-    bit          every_slice_gap;
-    bit          boundary_report;
-    bit          boundary_taken_early = 1;
-    longint      short_tail_later[3][UnitClasses][2][2];
-    string       later_decision_worst;
-    longint      later_decision_counts[longint];
-    longint      last_mbqp_cycle;
-    bit          last_mbqp_tlast = 1;
-    int          pictures_open[256];
+    rc_figure mbqp_gap;
+    rc_figure bu_gap;
+    rc_figure slice_gap;
+    rc_figure sqp_latency;
+    rc_figure stat_stalls;
+    rc_figure cmd_time;
+    rc_figure slice_gap_unit_first;
+    rc_figure slice_gap_unit_later;
+    rc_figure slice_gap_two_first;
+    rc_figure slice_gap_two_later;
+    rc_figure later_decision;
+    rc_figure slice_end_gap;
+    rc_figure boundary_first_gap;
+    rc_figure boundary_later_gap;
+    bit every_slice_gap;
+    bit boundary_report;
+    bit boundary_taken_early = 1;
+    longint short_tail_later[3][UnitClasses][2][2];
+    string later_decision_worst;
+    longint later_decision_counts[longint];
+    longint last_mbqp_cycle;
+    bit last_mbqp_tlast = 1;
+    int pictures_open[256];
     rc_slice_seen slice_queue[$];
     rc_slice_seen current_slice;
     rc_slice_seen previous_slice;
     rc_slice_seen earlier_slice;
-    int          current_unit_beats;
+    int current_unit_beats;
 
     // edges of the last handshake of each counted port and of the last
     // completed counter access
-    longint      request_edge;
-    longint      record_edge;
-    longint      report_edge;
-    longint      counter_edge;
-    longint      request_cycle[$];
-    bit          request_idle[$];
-    longint      last_busy;
-    int          stall_count;
-    bit          stat_measure;
+    longint request_edge;
+    longint record_edge;
+    longint report_edge;
+    longint counter_edge;
+    longint request_cycle[$];
+    bit request_idle[$];
+    longint last_busy;
+    int stall_count;
+    bit stat_measure;
 
     // input cycles with no beat offered between the first offer and the
     // last transfer
-    bit          req_offered, act_offered;
-    longint      req_idle, act_idle, req_offer_gaps, act_offer_gaps;
+    bit req_offered, act_offered;
+    longint req_idle, act_idle, req_offer_gaps, act_offer_gaps;
 
     function new(virtual akb_rc_tb_if vif, int num_streams);
       this.vif = vif;
@@ -523,7 +602,8 @@ package akb_rc_tb_pkg;
     function void model_failed(string port, string beat);
       mismatches++;
       model_failures = rc_model_failures();
-      rc_log::fail($sformatf("%s beat %s at cycle %0d: %s", port, beat, vif.cycle, rc_model_error()));
+      rc_log::fail($sformatf("%s beat %s at cycle %0d: %s", port, beat, vif.cycle, rc_model_error()
+                   ));
     endfunction
 
     // a kept check that failed when a later transfer arrived
@@ -558,10 +638,15 @@ package akb_rc_tb_pkg;
           end
         endcase
       if (refused != expect_refused)
-        rc_log::fail($sformatf("CMD op %0d stream %0d at cycle %0d: pslverr %0d, the model expects %0d", op, stream,
-                               vif.cycle, refused, expect_refused));
-      else
-        sample_command(op, stream, refused);
+        rc_log::fail($sformatf(
+                     "CMD op %0d stream %0d at cycle %0d: pslverr %0d, the model expects %0d",
+                     op,
+                     stream,
+                     vif.cycle,
+                     refused,
+                     expect_refused
+                     ));
+      else sample_command(op, stream, refused);
     endfunction
 
     // A stream counts as busy from its first slice's request to its report
@@ -600,8 +685,13 @@ package akb_rc_tb_pkg;
       if (cmd_op != OpCommit && cmd_op != OpInit && cmd_op != OpRead) return;
       cmd_time.add(cycles, vif.cycle);
       if (cycles > CmdLimit)
-        rc_log::fail($sformatf("CMD op %0d took %0d cycles from its access phase at cycle %0d, the limit is %0d",
-                               cmd_op, cycles, cmd_start, CmdLimit));
+        rc_log::fail($sformatf(
+                     "CMD op %0d took %0d cycles from its access phase at cycle %0d, the limit is %0d",
+                     cmd_op,
+                     cycles,
+                     cmd_start,
+                     CmdLimit
+                     ));
     endfunction
 
     function void apb_edge();
@@ -616,7 +706,8 @@ package akb_rc_tb_pkg;
         cmd_start = vif.cycle;
         command_start(vif.pwdata[2:0], vif.pwdata[15:8]);
       end
-      if (!(vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1)) return;
+      if (!(vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1))
+        return;
       if (vif.paddr == RegCmd) begin
         command_time();
         command(vif.pwdata[2:0], vif.pwdata[15:8], vif.pslverr);
@@ -633,7 +724,8 @@ package akb_rc_tb_pkg;
         for (int b = 0; b < 4; b++) if (vif.pstrb[b]) value[8*b+:8] = vif.pwdata[8*b+:8];
         rc_model_write_counter(index, value);
       end else if (vif.paddr == RegErr) begin
-        rc_model_clear_err(vif.pwdata & {{8{vif.pstrb[3]}}, {8{vif.pstrb[2]}}, {8{vif.pstrb[1]}}, {8{vif.pstrb[0]}}});
+        rc_model_clear_err(
+            vif.pwdata & {{8{vif.pstrb[3]}}, {8{vif.pstrb[2]}}, {8{vif.pstrb[1]}}, {8{vif.pstrb[0]}}});
       end
     endfunction
 
@@ -663,7 +755,8 @@ package akb_rc_tb_pkg;
         mbqp = vif.mbqp_tdata;
         mbqp_beats++;
         last_output = vif.cycle;
-        if (rc_model_check_mbqp(mbqp, int'(vif.mbqp_tlast)) != 0) model_failed("mbqp", $sformatf("%016x", mbqp));
+        if (rc_model_check_mbqp(mbqp, int'(vif.mbqp_tlast)) != 0)
+          model_failed("mbqp", $sformatf("%016x", mbqp));
         rc_env_on_mbqp(mbqp, vif.mbqp_tlast, vif.cycle);
         mbqp_timing(mbqp[7]);
         last_mbqp_tlast = vif.mbqp_tlast;
@@ -699,8 +792,15 @@ package akb_rc_tb_pkg;
     endfunction
 
     function string slice_text(rc_slice_seen slice);
-      return $sformatf("stream %0d (%s, units of %0d, %0d macroblock%s from %0d)", slice.stream,
-                       ModeNames[slice.mode], slice.unit, slice.mbs, slice.mbs == 1 ? "" : "s", slice.first_mb);
+      return $sformatf(
+          "stream %0d (%s, units of %0d, %0d macroblock%s from %0d)",
+          slice.stream,
+          ModeNames[slice.mode],
+          slice.unit,
+          slice.mbs,
+          slice.mbs == 1 ? "" : "s",
+          slice.first_mb
+      );
     endfunction
 
     // A boundary counts as back-to-back only when both slices have 64
@@ -710,18 +810,31 @@ package akb_rc_tb_pkg;
       bit first = current_slice.first;
       if (every_slice_gap) slice_end_timing(gap);
       if (!measure) return;
-      if (!first && current_slice.req_cycle + DecisionLead < previous_slice.start) later_decision_gap(gap);
+      if (!first && current_slice.req_cycle + DecisionLead < previous_slice.start)
+        later_decision_gap(gap);
       if (previous_slice.mbs < 64 || current_slice.mbs < 64 || current_slice.req_cycle + 256 >= last_mbqp_cycle)
         return;
       if (current_slice.held) begin
-        $display("TB SLICE GAP excluded: slice at cycle %0d (gap %0d), its request at cycle %0d found two pictures of its stream in flight",
-                 vif.cycle, gap, current_slice.req_cycle);
+        $display(
+            "TB SLICE GAP excluded: slice at cycle %0d (gap %0d), its request at cycle %0d found two pictures of its stream in flight",
+            vif.cycle, gap, current_slice.req_cycle);
         return;
       end
       if (gap != 0)
-        $display("TB SLICE GAP %0d at cycle %0d: %s slice of %s after %s, whose last unit is %0d macroblock%s", gap,
-                 vif.cycle, first ? "first" : "later", slice_text(current_slice), slice_text(previous_slice),
-                 previous_slice.last_unit, previous_slice.last_unit == 1 ? "" : "s");
+        $display(
+            "TB SLICE GAP %0d at cycle %0d: %s slice of %s after %s, whose last unit is %0d macroblock%s",
+            gap,
+            vif.cycle,
+            first ? "first" : "later",
+            slice_text(
+                current_slice
+            ),
+            slice_text(
+                previous_slice
+            ),
+            previous_slice.last_unit,
+            previous_slice.last_unit == 1 ? "" : "s"
+        );
       slice_gap.add(gap, vif.cycle);
       short_tail_gap(gap, first);
     endfunction
@@ -729,14 +842,24 @@ package akb_rc_tb_pkg;
     // The first unit of a later slice starts with a decision, whatever the
     // slice before it was
     function void later_decision_gap(longint gap);
-      string text = $sformatf("at cycle %0d, later slice of %s after %s, and before it %s", vif.cycle,
-                              slice_text(current_slice), slice_text(previous_slice), slice_text(earlier_slice));
+      string text = $sformatf(
+          "at cycle %0d, later slice of %s after %s, and before it %s",
+          vif.cycle,
+          slice_text(
+              current_slice
+          ),
+          slice_text(
+              previous_slice
+          ),
+          slice_text(
+              earlier_slice
+          )
+      );
       if (later_decision.samples == 0 || gap > later_decision.worst) later_decision_worst = text;
       later_decision.add(gap, vif.cycle);
       if (later_decision_counts.exists(gap)) later_decision_counts[gap]++;
       else later_decision_counts[gap] = 1;
-      if (gap > later_decision.limit)
-        $display("TB LATER DECISION %0d idle cycles %s", gap, text);
+      if (gap > later_decision.limit) $display("TB LATER DECISION %0d idle cycles %s", gap, text);
     endfunction
 
     function int unit_class(int unit);
@@ -759,8 +882,9 @@ package akb_rc_tb_pkg;
         else slice_gap_two_later.add(gap, vif.cycle);
       end
       if (first || tail < 1 || tail > 2) return;
-      short_tail_later[current_slice.mode == 1 ? 1 : current_slice.mode == 2 ? 2 : 0][unit_class(previous_slice.unit)]
-                      [tail-1][current_slice.stream != previous_slice.stream]++;
+      short_tail_later[current_slice.mode==1?1 : current_slice.mode==2?2 : 0][unit_class(
+          previous_slice.unit
+      )][tail-1][current_slice.stream!=previous_slice.stream]++;
     endfunction
 
     // Every slice boundary, whatever the sizes. For the slice_end case the
@@ -773,21 +897,40 @@ package akb_rc_tb_pkg;
       if (first) boundary_first_gap.add(gap, vif.cycle);
       else boundary_later_gap.add(gap, vif.cycle);
       if (boundary_report)
-        $display("TB SLICE BOUNDARY %s slice of stream %0d (%0d macroblocks, taken at cycle %0d) after a last unit of %0d macroblock%s: last beat at cycle %0d, first beat expected at cycle %0d, seen at cycle %0d",
-                 first ? "first" : "later", current_slice.stream, current_slice.mbs, current_slice.req_cycle, tail,
-                 tail == 1 ? "" : "s", last_mbqp_cycle, last_mbqp_cycle + 1, vif.cycle);
+        $display(
+            "TB SLICE BOUNDARY %s slice of stream %0d (%0d macroblocks, taken at cycle %0d) after a last unit of %0d macroblock%s: last beat at cycle %0d, first beat expected at cycle %0d, seen at cycle %0d",
+            first ? "first" : "later",
+            current_slice.stream,
+            current_slice.mbs,
+            current_slice.req_cycle,
+            tail,
+            tail == 1 ? "" : "s",
+            last_mbqp_cycle,
+            last_mbqp_cycle + 1,
+            vif.cycle
+        );
       if (gap != 0)
-        rc_log::fail($sformatf("%s slice of stream %0d at cycle %0d: first QP beat expected at cycle %0d, %0d cycles late",
-                               first ? "first" : "later", current_slice.stream, vif.cycle, last_mbqp_cycle + 1, gap));
+        rc_log::fail($sformatf(
+                     "%s slice of stream %0d at cycle %0d: first QP beat expected at cycle %0d, %0d cycles late",
+                     first ? "first" : "later",
+                     current_slice.stream,
+                     vif.cycle,
+                     last_mbqp_cycle + 1,
+                     gap
+                     ));
       if (boundary_taken_early && current_slice.req_cycle >= previous_slice.start)
-        rc_log::fail($sformatf("slice at cycle %0d was taken at cycle %0d, after the slice before began at cycle %0d",
-                               vif.cycle, current_slice.req_cycle, previous_slice.start));
+        rc_log::fail($sformatf(
+                     "slice at cycle %0d was taken at cycle %0d, after the slice before began at cycle %0d",
+                     vif.cycle,
+                     current_slice.req_cycle,
+                     previous_slice.start
+                     ));
     endfunction
 
     function void input_edge();
       bit [127:0] req;
-      bit [31:0] act;
-      bit [63:0] rec;
+      bit [ 31:0] act;
+      bit [ 63:0] rec;
       if (vif.req_tvalid === 1'b1 && vif.req_tready === 1'b1) begin
         req = vif.req_tdata;
         requests++;
@@ -796,14 +939,18 @@ package akb_rc_tb_pkg;
         rc_env_req_taken();
         request_cycle.push_back(vif.cycle);
         request_idle.push_back(requests == answers + 1 && vif.cycle - last_busy > 32);
-        slice_queue.push_back('{stream: req[7:0], mode: stream_cfg[req[7:0]][2:1], unit: stream_cfg[req[7:0]][31:16],
-                                mbs: req[99:82], first_mb: req[81:64], first: req[11],
-                                held: req[11] && pictures_open[req[7:0]] >= 2, req_cycle: vif.cycle, default: 0});
+        slice_queue.push_back('{stream: req[7:0], mode: stream_cfg[req[7:0]][2:1],
+                              unit: stream_cfg[req[7:0]][31:16], mbs: req[99:82],
+                              first_mb: req[81:64], first: req[11],
+                              held: req[11] && pictures_open[req[7:0]] >= 2, req_cycle: vif.cycle,
+                              default: 0});
         request_edge = vif.cycle;
         if (req[11]) pictures_open[req[7:0]]++;
       end
-      offer_gaps(vif.req_tvalid === 1'b1, vif.req_tready === 1'b1, req_offered, req_idle, req_offer_gaps);
-      offer_gaps(vif.act_tvalid === 1'b1, vif.act_tready === 1'b1, act_offered, act_idle, act_offer_gaps);
+      offer_gaps(vif.req_tvalid === 1'b1, vif.req_tready === 1'b1, req_offered, req_idle,
+                 req_offer_gaps);
+      offer_gaps(vif.act_tvalid === 1'b1, vif.act_tready === 1'b1, act_offered, act_idle,
+                 act_offer_gaps);
       if (vif.act_tvalid === 1'b1 && vif.act_tready === 1'b1) begin
         act = vif.act_tdata;
         act_beats++;
@@ -830,7 +977,8 @@ package akb_rc_tb_pkg;
       act_idle = 0;
     endfunction
 
-    function void offer_gaps(bit valid, bit ready, ref bit offered, ref longint idle, ref longint gaps);
+    function void offer_gaps(bit valid, bit ready, ref bit offered, ref longint idle,
+                             ref longint gaps);
       if (!valid) begin
         if (offered) idle++;
         return;
@@ -856,36 +1004,36 @@ package akb_rc_tb_pkg;
 
   // Environment and tests
   class rc_env;
-    virtual akb_rc_tb_if vif;
-    rc_options   opt;
-    rc_apb       apb;
-    rc_monitor   mon;
-    int          num_streams;
-    int          slices_in_flight;
-    int          epoch;
-    logic [31:0] irq_enable;
+    virtual akb_rc_tb_if        vif;
+    rc_options                  opt;
+    rc_apb                      apb;
+    rc_monitor                  mon;
+    int                         num_streams;
+    int                         slices_in_flight;
+    int                         epoch;
+    logic                [31:0] irq_enable;
 
     // driver state
-    bit          act_have;
-    bit          stat_have;
-    bit          stat_pause;
-    bit          stat_stray;
-    bit          stat_inject;
-    bit [63:0]   stat_inject_record;
-    bit          rpt_hold;
-    bit          rpt_pulse;
-    bit          actions_running;
-    int          gap_pct;
-    int          bp_pct;
-    int          busy_commits;
-    int          early_commands;
-    int          early_waiting;
-    int          closing_abandons;
-    rc_probe     request_probes[$];
-    rc_probe     report_probes[$];
-    int          probes_run;
-    bit          skip_start_registers;
-    bit          offers_per_group;
+    bit                         act_have;
+    bit                         stat_have;
+    bit                         stat_pause;
+    bit                         stat_stray;
+    bit                         stat_inject;
+    bit                  [63:0] stat_inject_record;
+    bit                         rpt_hold;
+    bit                         rpt_pulse;
+    bit                         actions_running;
+    int                         gap_pct;
+    int                         bp_pct;
+    int                         busy_commits;
+    int                         early_commands;
+    int                         early_waiting;
+    int                         closing_abandons;
+    rc_probe                    request_probes       [$];
+    rc_probe                    report_probes        [$];
+    int                         probes_run;
+    bit                         skip_start_registers;
+    bit                         offers_per_group;
 
     function new(virtual akb_rc_tb_if vif, int num_streams, int slices_in_flight);
       this.vif = vif;
@@ -902,10 +1050,26 @@ package akb_rc_tb_pkg;
 
     function void build();
       if (opt.case_path == "") $fatal(1, "no +CASE given");
-      if (rc_env_open(opt.case_path, opt.seed) != 0) $fatal(1, "case %s could not be opened", opt.case_path);
-      if (rc_env_param("NUM_STREAMS") != num_streams || rc_env_param("SLICES_IN_FLIGHT") != slices_in_flight)
-        $fatal(1, "case %s wants NUM_STREAMS=%0d SLICES_IN_FLIGHT=%0d, the block has %0d and %0d", opt.case_name,
-               rc_env_param("NUM_STREAMS"), rc_env_param("SLICES_IN_FLIGHT"), num_streams, slices_in_flight);
+      if (rc_env_open(opt.case_path, opt.seed) != 0)
+        $fatal(1, "case %s could not be opened", opt.case_path);
+      if (rc_env_param(
+              "NUM_STREAMS"
+          ) != num_streams || rc_env_param(
+              "SLICES_IN_FLIGHT"
+          ) != slices_in_flight)
+        $fatal(
+            1,
+            "case %s wants NUM_STREAMS=%0d SLICES_IN_FLIGHT=%0d, the block has %0d and %0d",
+            opt.case_name,
+            rc_env_param(
+                "NUM_STREAMS"
+            ),
+            rc_env_param(
+                "SLICES_IN_FLIGHT"
+            ),
+            num_streams,
+            slices_in_flight
+        );
       rc_model_reset(num_streams, slices_in_flight);
       irq_enable = $urandom() & ErrMask;
     endfunction
@@ -915,18 +1079,20 @@ package akb_rc_tb_pkg;
 
     task send_request(bit [127:0] beat);
       int start_epoch = epoch;
-      while ($urandom_range(99) < gap_pct) begin
+      while ($urandom_range(
+          99
+      ) < gap_pct) begin
         @(posedge vif.clk);
         if (epoch != start_epoch) return;
       end
       vif.req_tvalid <= 1'b1;
-      vif.req_tdata <= beat;
+      vif.req_tdata  <= beat;
       do begin
         @(posedge vif.clk);
         if (epoch != start_epoch) return;
       end while (vif.req_tready !== 1'b1);
       vif.req_tvalid <= 1'b0;
-      vif.req_tdata <= {4{$urandom()}};
+      vif.req_tdata  <= {4{$urandom()}};
     endtask
 
     task drive_act();
@@ -964,11 +1130,11 @@ package akb_rc_tb_pkg;
           stat_have = stat_stray;
           mon.stat_measure = 0;
           vif.stat_tvalid <= stat_stray;
-          vif.stat_tdata <= {32'h0, 8'h0, 24'h5A5A00};
+          vif.stat_tdata  <= {32'h0, 8'h0, 24'h5A5A00};
           continue;
         end
         if (stat_have && vif.stat_tvalid === 1'b1 && vif.stat_tready === 1'b1) begin
-          stat_have = 0;
+          stat_have  = 0;
           stat_stray = 0;
         end
         if (!stat_have && stat_inject) begin
@@ -976,8 +1142,11 @@ package akb_rc_tb_pkg;
           stat_inject = 0;
           mon.stat_measure = 0;
           vif.stat_tdata <= stat_inject_record;
-        end else if (!stat_have && !stat_pause && $urandom_range(99) >= gap_pct
-                     && rc_env_next_stat(vif.cycle, rec, measure) != 0) begin
+        end else if (!stat_have && !stat_pause && $urandom_range(
+                99
+            ) >= gap_pct && rc_env_next_stat(
+                vif.cycle, rec, measure
+            ) != 0) begin
           stat_have = 1;
           mon.stat_measure = measure != 0;
           vif.stat_tdata <= rec;
@@ -990,9 +1159,9 @@ package akb_rc_tb_pkg;
     task drive_ready();
       forever begin
         @(posedge vif.clk);
-        vif.sqp_tready <= $urandom_range(99) >= bp_pct;
+        vif.sqp_tready  <= $urandom_range(99) >= bp_pct;
         vif.mbqp_tready <= $urandom_range(99) >= bp_pct;
-        vif.rpt_tready <= rpt_pulse || (!rpt_hold && $urandom_range(99) >= bp_pct);
+        vif.rpt_tready  <= rpt_pulse || (!rpt_hold && $urandom_range(99) >= bp_pct);
         rpt_pulse = 0;
       end
     endtask
@@ -1025,12 +1194,14 @@ package akb_rc_tb_pkg;
 
     function void dump_state(string why);
       $display("TB STATE (%s) at cycle %0d: %s", why, vif.cycle, rc_env_state());
-      $display("  block: requests %0d answered %0d, activity %0d, QPs %0d, records %0d, reports %0d", mon.requests,
-               mon.answers, mon.act_beats, mon.mbqp_beats, mon.records, mon.reports);
+      $display(
+          "  block: requests %0d answered %0d, activity %0d, QPs %0d, records %0d, reports %0d",
+          mon.requests, mon.answers, mon.act_beats, mon.mbqp_beats, mon.records, mon.reports);
       if (rc_model_finish() != 0) $display("  model: %s", rc_model_error());
-      $display("  ports: req %b/%b act %b/%b stat %b/%b sqp %b/%b mbqp %b/%b rpt %b/%b", vif.req_tvalid,
-               vif.req_tready, vif.act_tvalid, vif.act_tready, vif.stat_tvalid, vif.stat_tready, vif.sqp_tvalid,
-               vif.sqp_tready, vif.mbqp_tvalid, vif.mbqp_tready, vif.rpt_tvalid, vif.rpt_tready);
+      $display("  ports: req %b/%b act %b/%b stat %b/%b sqp %b/%b mbqp %b/%b rpt %b/%b",
+               vif.req_tvalid, vif.req_tready, vif.act_tvalid, vif.act_tready, vif.stat_tvalid,
+               vif.stat_tready, vif.sqp_tvalid, vif.sqp_tready, vif.mbqp_tvalid, vif.mbqp_tready,
+               vif.rpt_tvalid, vif.rpt_tready);
     endfunction
 
     // ----------------------------------------------------------------------
@@ -1093,26 +1264,38 @@ package akb_rc_tb_pkg;
         command(OpAbandon, undecided, '0, '0, 1);
       end
       if (data[0] && !apb.slverr)
-        rc_log::fail($sformatf("CMD op %0d stream %0d at cycle %0d was not refused", op, stream, vif.cycle));
+        rc_log::fail($sformatf(
+                     "CMD op %0d stream %0d at cycle %0d was not refused", op, stream, vif.cycle));
       if (op == OpRead && !apb.slverr) begin
         for (int i = 0; i < 12; i++) begin
           apb.read(RegCfg0 + 12'(4 * i), value);
           if (epoch != start_epoch) return;
           if (value !== cfg[32*i+:32])
-            rc_log::fail($sformatf("READ of stream %0d: CFG%0d reads %08x, committed %08x", stream, i, value,
-                                   cfg[32*i+:32]));
+            rc_log::fail($sformatf(
+                         "READ of stream %0d: CFG%0d reads %08x, committed %08x",
+                         stream,
+                         i,
+                         value,
+                         cfg[32*i+:32]
+                         ));
         end
         apb.read(RegCfgGen, value);
         if (epoch == start_epoch && value[15:0] !== data[47:32])
-          rc_log::fail($sformatf("READ of stream %0d: CFG_GEN reads %04x, expected %04x", stream, value[15:0],
-                                 data[47:32]));
+          rc_log::fail($sformatf(
+                       "READ of stream %0d: CFG_GEN reads %04x, expected %04x",
+                       stream,
+                       value[15:0],
+                       data[47:32]
+                       ));
       end
     endtask
 
     task wait_for(int kind, int stream);
       int start_epoch = epoch;
       int quiet = 0;
-      while (rc_env_wait_done(kind, stream) == 0) begin
+      while (rc_env_wait_done(
+          kind, stream
+      ) == 0) begin
         @(posedge vif.clk);
         if (epoch != start_epoch) return;
       end
@@ -1200,8 +1383,14 @@ package akb_rc_tb_pkg;
       logic [11:0] addr = RegCounter0 + 12'(4 * index);
       logic [31:0] start_value, value, written, settled, expected;
       longint event_edge, access_edge;
-      string name = $sformatf("%s %s at %s", CounterNames[index], probe.write ? "write" : "read",
-                              offset_text(probe.offset));
+      string name = $sformatf(
+          "%s %s at %s",
+          CounterNames[index],
+          probe.write ? "write" : "read",
+          offset_text(
+              probe.offset
+          )
+      );
       int start_epoch = epoch;
       apb.read(addr, start_value);
       written = probe.write ? $urandom() : start_value;
@@ -1234,15 +1423,19 @@ package akb_rc_tb_pkg;
       join
       repeat (4) @(posedge vif.clk);
       access_edge = mon.counter_edge;
-      event_edge = index == 0 ? mon.request_edge : index == 1 ? mon.report_edge : mon.record_edge;
+      event_edge  = index == 0 ? mon.request_edge : index == 1 ? mon.report_edge : mon.record_edge;
       apb.read(addr, settled);
       if (epoch != start_epoch) return;
       probes_run++;
 
       // The access must have fallen where it was aimed
       if (access_edge - event_edge != probe.offset) begin
-        rc_log::fail($sformatf("%s: the event was taken at edge %0d and the access completed at edge %0d", name,
-                               event_edge, access_edge));
+        rc_log::fail($sformatf(
+                     "%s: the event was taken at edge %0d and the access completed at edge %0d",
+                     name,
+                     event_edge,
+                     access_edge
+                     ));
         return;
       end
 
@@ -1250,17 +1443,28 @@ package akb_rc_tb_pkg;
       // overwrites it
       if (!probe.write) begin
         expected = start_value + 32'(probe.offset >= 2);
-        $display("TB PROBE %s: %0d, expected %0d", name, value - start_value, expected - start_value);
+        $display("TB PROBE %s: %0d, expected %0d", name, value - start_value,
+                 expected - start_value);
         if (value !== expected)
-          rc_log::fail($sformatf("%s of an event in cycle H reads %0d, expected %0d", name, value, expected));
+          rc_log::fail($sformatf(
+                       "%s of an event in cycle H reads %0d, expected %0d", name, value, expected));
         written = start_value;
       end
       expected = written + 32'(!probe.write || probe.offset <= 0);
       if (probe.write)
-        $display("TB PROBE %s: %0d after the write, expected %0d", name, settled - written, expected - written);
+        $display(
+            "TB PROBE %s: %0d after the write, expected %0d",
+            name,
+            settled - written,
+            expected - written
+        );
       if (settled !== expected)
-        rc_log::fail($sformatf("%s of an event in cycle H: the read after reads %0d, expected %0d", name, settled,
-                               expected));
+        rc_log::fail($sformatf(
+                     "%s of an event in cycle H: the read after reads %0d, expected %0d",
+                     name,
+                     settled,
+                     expected
+                     ));
     endtask
 
     // A request of the scenario as a probe of CNT_REQUESTS on a quiet
@@ -1302,14 +1506,17 @@ package akb_rc_tb_pkg;
 
         // a later slice's stream has an open picture
         if (kind == ActReq && opt.busy_commit_pct != 0 && !data[11] && data[7:0] < num_streams
-            && mon.stream_gen[data[7:0]] != 0 && $urandom_range(99) < opt.busy_commit_pct) begin
+            && mon.stream_gen[data[7:0]] != 0 && $urandom_range(
+                99
+            ) < opt.busy_commit_pct) begin
           busy_commit(data[7:0]);
           if (epoch != start_epoch) break;
         end
 
         case (kind)
-          ActReq: if (request_probes.size() != 0) probe_request(data); else send_request(data);
-          ActCmd: command(arg0, arg1, data, cfg);
+          ActReq:  if (request_probes.size() != 0) probe_request(data);
+ else send_request(data);
+          ActCmd:  command(arg0, arg1, data, cfg);
           ActWait: begin
             wait_for(arg0, arg1);
             if (offers_per_group) mon.restart_offers();
@@ -1335,10 +1542,33 @@ package akb_rc_tb_pkg;
     // the check, as it ends the actions.
     task check_registers(string when);
       logic [31:0] params = {9'h0, 7'(slices_in_flight), 7'h0, 9'(num_streams)};
-      logic [11:0] unmapped[$] = '{12'h028, 12'h02C, 12'h030, 12'h034, 12'h038, 12'h03C, 12'h070, 12'h074, 12'h078,
-                                   12'h07C, 12'h09C};
-      logic [11:0] registers[$] = '{RegId, RegVersion, RegCtrl, RegStatus, RegErr, RegErrFirst, RegIrqEn, RegParams,
-                                    RegCmd, RegCfgGen, RegCfg0 + 12'h14, RegCounter0 + 12'h8};
+      logic [11:0] unmapped[$] = '{
+          12'h028,
+          12'h02C,
+          12'h030,
+          12'h034,
+          12'h038,
+          12'h03C,
+          12'h070,
+          12'h074,
+          12'h078,
+          12'h07C,
+          12'h09C
+      };
+      logic [11:0] registers[$] = '{
+          RegId,
+          RegVersion,
+          RegCtrl,
+          RegStatus,
+          RegErr,
+          RegErrFirst,
+          RegIrqEn,
+          RegParams,
+          RegCmd,
+          RegCfgGen,
+          RegCfg0 + 12'h14,
+          RegCounter0 + 12'h8
+      };
       logic [31:0] first;
       int start_epoch = epoch;
       int stream;
@@ -1364,8 +1594,12 @@ package akb_rc_tb_pkg;
       apb.read(RegErrFirst, first);
       if (epoch != start_epoch) return;
       if ((first & ~ErrFirstMask) !== 0)
-        rc_log::fail($sformatf("%s: ERR_FIRST reads %08x, bits %08x are not defined and must be zero", when, first,
-                               first & ~ErrFirstMask));
+        rc_log::fail($sformatf(
+                     "%s: ERR_FIRST reads %08x, bits %08x are not defined and must be zero",
+                     when,
+                     first,
+                     first & ~ErrFirstMask
+                     ));
       apb.write(RegErrFirst, ~first);
       apb.expect_read(RegErrFirst, first, '1, {when, ": ERR_FIRST after a write"});
       if (epoch != start_epoch) return;
@@ -1391,45 +1625,54 @@ package akb_rc_tb_pkg;
       // staging words, all strobes and then random ones, against the shadow
       for (int i = 0; i < 12; i++) begin
         apb.write(RegCfg0 + 12'(4 * i), i < 5 ? $urandom() : 32'hFFFF_FFFF);
-        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i], $sformatf("%s: CFG%0d", when, i));
-        apb.expect_zero(RegCfg0 + 12'(4 * i), ~CfgMasks[i], $sformatf("%s: CFG%0d after writing every bit", when, i));
+        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i], $sformatf(
+                        "%s: CFG%0d", when, i));
+        apb.expect_zero(RegCfg0 + 12'(4 * i), ~CfgMasks[i], $sformatf(
+                        "%s: CFG%0d after writing every bit", when, i));
         if (epoch != start_epoch) return;
       end
       for (int i = 0; i < 12; i++) begin
         apb.write(RegCfg0 + 12'(4 * i), $urandom(), i == 0 ? 4'b0000 : 4'($urandom()));
-        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i],
-                        $sformatf("%s: CFG%0d after a strobed write", when, i));
+        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i], $sformatf(
+                        "%s: CFG%0d after a strobed write", when, i));
         if (epoch != start_epoch) return;
       end
 
       // unmapped and unaligned addresses complete with an error and change nothing
       foreach (unmapped[i]) apb.expect_error(unmapped[i], 0, '0, {when, ": read"});
-      apb.expect_error(unmapped[$urandom_range(unmapped.size() - 1)], 1, $urandom(), {when, ": write"});
-      foreach (registers[i]) apb.expect_error(registers[i] + 12'($urandom_range(1, 3)), 0, '0, {when, ": unaligned read"});
+      apb.expect_error(unmapped[$urandom_range(unmapped.size()-1)], 1, $urandom(), {when, ": write"
+                       });
+      foreach (registers[i])
+        apb.expect_error(registers[i] + 12'($urandom_range(1, 3)), 0, '0, {when, ": unaligned read"
+                         });
       apb.expect_error(RegCtrl + 12'h2, 1, 32'h0, {when, ": unaligned write"});
       apb.expect_error(RegIrqEn + 12'h1, 1, ~irq_enable, {when, ": unaligned write"});
       apb.expect_error(RegCfg0 + 12'h3, 1, ~mon.staging[0], {when, ": unaligned write"});
       apb.expect_error(RegErr + 12'h2, 1, 32'hFFFF_FFFF, {when, ": unaligned write"});
-      apb.expect_error(RegCmd + 12'h1, 1, {16'h0, 8'h0, 5'h0, 3'(OpRead)}, {when, ": unaligned write"});
+      apb.expect_error(RegCmd + 12'h1, 1, {16'h0, 8'h0, 5'h0, 3'(OpRead)}, {
+                       when, ": unaligned write"});
       apb.expect_read(RegCtrl, 32'h1, '1, {when, ": CTRL after an unaligned write"});
       apb.expect_read(RegIrqEn, irq_enable, '1, {when, ": IRQ_EN after an unaligned write"});
-      apb.expect_read(RegCfg0, mon.staging[0], CfgMasks[0], {when, ": CFG0 after an unaligned write"});
+      apb.expect_read(RegCfg0, mon.staging[0], CfgMasks[0], {when, ": CFG0 after an unaligned write"
+                      });
       if (epoch != start_epoch) return;
 
       // READ of a committed stream, written with the undefined bits of CMD set
-      foreach (mon.stream_gen[i]) if (i < num_streams && mon.stream_gen[i] != 0) committed.push_back(i);
+      foreach (mon.stream_gen[i])
+        if (i < num_streams && mon.stream_gen[i] != 0) committed.push_back(i);
       if (committed.size() == 0) return;
-      stream = committed[$urandom_range(committed.size() - 1)];
+      stream = committed[$urandom_range(committed.size()-1)];
       apb.write(RegCmd, {16'hFFFF, 8'(stream), 5'h1F, 3'(OpRead)});
       if (epoch != start_epoch) return;
-      apb.expect_read(RegCmd, {15'h0, 1'b0, 8'(stream), 5'h0, 3'(OpRead)}, '1, {when, ": CMD after a READ"});
-      apb.expect_read(RegCfgGen, 32'(mon.stream_gen[stream]), 32'h0000_FFFF,
-                      $sformatf("%s: CFG_GEN after a READ of stream %0d", when, stream));
+      apb.expect_read(RegCmd, {15'h0, 1'b0, 8'(stream), 5'h0, 3'(OpRead)}, '1, {
+                      when, ": CMD after a READ"});
+      apb.expect_read(RegCfgGen, 32'(mon.stream_gen[stream]), 32'h0000_FFFF, $sformatf(
+                      "%s: CFG_GEN after a READ of stream %0d", when, stream));
       for (int i = 0; i < 12; i++) begin
-        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i],
-                        $sformatf("%s: CFG%0d after a READ of stream %0d", when, i, stream));
-        apb.expect_zero(RegCfg0 + 12'(4 * i), ~CfgMasks[i],
-                        $sformatf("%s: CFG%0d after a READ of stream %0d", when, i, stream));
+        apb.expect_read(RegCfg0 + 12'(4 * i), mon.staging[i], CfgMasks[i], $sformatf(
+                        "%s: CFG%0d after a READ of stream %0d", when, i, stream));
+        apb.expect_zero(RegCfg0 + 12'(4 * i), ~CfgMasks[i], $sformatf(
+                        "%s: CFG%0d after a READ of stream %0d", when, i, stream));
         if (epoch != start_epoch) return;
       end
     endtask
@@ -1437,7 +1680,8 @@ package akb_rc_tb_pkg;
     task setup_block();
       apb.write(RegIrqEn, irq_enable);
       if (rc_env_param("counter_wrap") != 0)
-        for (int i = 0; i < NumCounters; i++) apb.write(RegCounter0 + 12'(4 * i), 32'hFFFF_FFFF - $urandom_range(40));
+        for (int i = 0; i < NumCounters; i++)
+          apb.write(RegCounter0 + 12'(4 * i), 32'hFFFF_FFFF - $urandom_range(40));
       apb.write(RegCtrl, 32'h1);
     endtask
 
@@ -1449,17 +1693,21 @@ package akb_rc_tb_pkg;
       logic [31:0] value;
 
       // nothing left for the block to send
-      if (rc_model_finish() != 0) rc_log::fail($sformatf("at the end of the test: %s", rc_model_error()));
-      if (rc_model_pending() != 0) rc_log::fail($sformatf("%0d beats were never compared", rc_model_pending()));
+      if (rc_model_finish() != 0)
+        rc_log::fail($sformatf("at the end of the test: %s", rc_model_error()));
+      if (rc_model_pending() != 0)
+        rc_log::fail($sformatf("%0d beats were never compared", rc_model_pending()));
       mon.model_failures = rc_model_failures();
       if (mon.requests != mon.answers)
         rc_log::fail($sformatf("%0d requests, %0d slice QPs", mon.requests, mon.answers));
       if (mon.act_beats != mon.mbqp_beats)
-        rc_log::fail($sformatf("%0d activity beats, %0d macroblock QPs", mon.act_beats, mon.mbqp_beats));
+        rc_log::fail($sformatf(
+                     "%0d activity beats, %0d macroblock QPs", mon.act_beats, mon.mbqp_beats));
 
       apb.read(RegErr, err);
       expected = rc_model_err_bits() & ErrMask;
-      if ((err & ErrMask) !== expected) rc_log::fail($sformatf("ERR reads %04x, expected %04x", err, expected));
+      if ((err & ErrMask) !== expected)
+        rc_log::fail($sformatf("ERR reads %04x, expected %04x", err, expected));
       mon.cov.sample_errors(err & expected);
       check_expected_errors(err);
       check_act_count_slices();
@@ -1467,17 +1715,23 @@ package akb_rc_tb_pkg;
       if (first[31] !== (err != 0) || (first[31] && (first[3:0] == 0 || first[3:0] > 13 || !err[first[3:0]-1])))
         rc_log::fail($sformatf("ERR_FIRST reads %08x with ERR %04x", first, err));
       else if (rc_model_check_err_first(first) == 0)
-        rc_log::fail($sformatf("ERR_FIRST reads %08x (%s, stream %0d), which the model does not expect as the first error",
-                               first, first[31] ? ErrNames[first[3:0]-1] : "none", first[15:8]));
+        rc_log::fail($sformatf(
+                     "ERR_FIRST reads %08x (%s, stream %0d), which the model does not expect as the first error",
+                     first,
+                     first[31] ? ErrNames[first[3:0]-1] : "none",
+                     first[15:8]
+                     ));
       if (vif.irq !== ((err & irq_enable) != 0))
-        rc_log::fail($sformatf("irq_o is %b with ERR %04x and IRQ_EN %04x", vif.irq, err, irq_enable));
+        rc_log::fail($sformatf("irq_o is %b with ERR %04x and IRQ_EN %04x", vif.irq, err, irq_enable
+                     ));
       for (int i = 0; i < NumCounters; i++) begin
         apb.read(RegCounter0 + 12'(4 * i), value);
         check_counter(i, value);
       end
       apb.read(RegStatus, status);
       if (status[1:0] !== 2'b11 || status[15:8] !== 0)
-        rc_log::fail($sformatf("STATUS reads %08x after the test, expected idle and empty", status));
+        rc_log::fail($sformatf("STATUS reads %08x after the test, expected idle and empty", status
+                     ));
     endtask
 
     // Slices whose activity ended early or late and whose QP beats all came
@@ -1492,30 +1746,42 @@ package akb_rc_tb_pkg;
         total += counts[error][late];
       end
       if (total != 0 || rc_env_param("expect.act_count_slices") != 0)
-        $display("TB ACT_COUNT slices: early %0d, late %0d, error slices early %0d, late %0d", counts[0][0],
-                 counts[0][1], counts[1][0], counts[1][1]);
+        $display(
+            "TB ACT_COUNT slices: early %0d, late %0d, error slices early %0d, late %0d",
+            counts[0][0],
+            counts[0][1],
+            counts[1][0],
+            counts[1][1]
+        );
       if (rc_env_param("expect.act_count_slices") == 0) return;
       foreach (counts[error, late])
-        if (counts[error][late] == 0)
-          rc_log::fail($sformatf("no %s whose activity ends %s had its QP beats compared", kinds[error],
-                                 ends[late]));
+      if (counts[error][late] == 0)
+        rc_log::fail(
+            $sformatf(
+            "no %s whose activity ends %s had its QP beats compared", kinds[error], ends[late]));
     endfunction
 
     function void check_counter(int index, logic [31:0] value);
       if (value !== rc_model_counter(index))
-        rc_log::fail($sformatf("%s reads %0d, the model counts %0d", CounterNames[index], value,
-                               rc_model_counter(index)));
+        rc_log::fail($sformatf(
+                     "%s reads %0d, the model counts %0d",
+                     CounterNames[index],
+                     value,
+                     rc_model_counter(
+                         index
+                     )
+                     ));
     endfunction
 
     function void check_expected_errors(logic [31:0] err);
       foreach (ErrNames[i])
-        if (rc_env_param({"expect.", ErrNames[i]}) != 0 && !err[i])
-          rc_log::fail($sformatf("the case expects ERR %s, the block never set it", ErrNames[i]));
+      if (rc_env_param({"expect.", ErrNames[i]}) != 0 && !err[i])
+        rc_log::fail($sformatf("the case expects ERR %s, the block never set it", ErrNames[i]));
     endfunction
 
     function void print_targets();
       string line;
-      for (int i = 0; ; i++) begin
+      for (int i = 0;; i++) begin
         line = rc_env_target(i);
         if (line == "") break;
         $display("%s", line);
@@ -1528,10 +1794,17 @@ package akb_rc_tb_pkg;
     // The CPB mismatch and exact-QP figures check the block's values, the
     // others judge the rate control itself
     function bit rate_figure(string line);
-      string names[6] = '{"cbr_rate_pct", "cbr_window_pct", "cbr_underflows", "cbr_overflows", "vbr_rate_pct",
-                          "vbr_underflows"};
+      string names[6] = '{
+          "cbr_rate_pct",
+          "cbr_window_pct",
+          "cbr_underflows",
+          "cbr_overflows",
+          "vbr_rate_pct",
+          "vbr_underflows"
+      };
       foreach (names[i])
-        if (line.len() > names[i].len() + 7 && line.substr(7, 7 + names[i].len()) == {names[i], "."}) return 1;
+      if (line.len() > names[i].len() + 7 && line.substr(7, 7 + names[i].len()) == {names[i], "."})
+        return 1;
       return 0;
     endfunction
 
@@ -1540,42 +1813,82 @@ package akb_rc_tb_pkg;
       int unsigned marked, unmarked, either;
       rc_model_orders(marked, unmarked, either);
       if (busy_commits != 0 || early_commands != 0)
-        $display("TB COMMANDS busy commits %0d, early ABANDON or FLUSH_ALL %0d, with requests waiting %0d%s",
-                 busy_commits, early_commands, early_waiting,
-                 $sformatf(", dispatched before the marks %0d, after %0d, either %0d, closing ABANDON %0d", marked,
-                           unmarked, either, closing_abandons));
-      if (opt.busy_commit_pct != 0 && busy_commits == 0) rc_log::fail("no COMMIT was sent to a busy stream");
+        $display(
+            "TB COMMANDS busy commits %0d, early ABANDON or FLUSH_ALL %0d, with requests waiting %0d%s",
+            busy_commits,
+            early_commands,
+            early_waiting,
+            $sformatf(
+                ", dispatched before the marks %0d, after %0d, either %0d, closing ABANDON %0d",
+                marked,
+                unmarked,
+                either,
+                closing_abandons
+            )
+        );
+      if (opt.busy_commit_pct != 0 && busy_commits == 0)
+        rc_log::fail("no COMMIT was sent to a busy stream");
       if (opt.early_cmd_pct != 0 && early_waiting == 0)
         rc_log::fail("no ABANDON or FLUSH_ALL was sent while a request waited for its response");
     endfunction
 
     // Port targets. The case names the figures that must have samples.
     function void check_port_targets();
-      rc_figure figures[10] = '{mon.mbqp_gap, mon.bu_gap, mon.slice_gap, mon.sqp_latency, mon.stat_stalls,
-                                mon.slice_gap_unit_first, mon.slice_gap_unit_later, mon.slice_gap_two_first,
-                                mon.slice_gap_two_later, mon.later_decision};
-      string keys[10] = '{"target.mbqp", "target.bu", "target.slice", "target.sqp", "target.stat",
-                          "target.slice_unit_first", "target.slice_unit_later", "target.slice_two_first",
-                          "target.slice_two_later", "target.later_decision"};
+      rc_figure figures[10] = '{
+          mon.mbqp_gap,
+          mon.bu_gap,
+          mon.slice_gap,
+          mon.sqp_latency,
+          mon.stat_stalls,
+          mon.slice_gap_unit_first,
+          mon.slice_gap_unit_later,
+          mon.slice_gap_two_first,
+          mon.slice_gap_two_later,
+          mon.later_decision
+      };
+      string keys[10] = '{
+          "target.mbqp",
+          "target.bu",
+          "target.slice",
+          "target.sqp",
+          "target.stat",
+          "target.slice_unit_first",
+          "target.slice_unit_later",
+          "target.slice_two_first",
+          "target.slice_two_later",
+          "target.later_decision"
+      };
       string line;
       if (mon.slice_gap_unit_first.samples != 0 || mon.slice_gap_unit_later.samples != 0)
-        $display("TB SLICE GAP after a one-macroblock unit: %0d first slices, %0d later slices measured",
-                 mon.slice_gap_unit_first.samples, mon.slice_gap_unit_later.samples);
+        $display(
+            "TB SLICE GAP after a one-macroblock unit: %0d first slices, %0d later slices measured",
+            mon.slice_gap_unit_first.samples,
+            mon.slice_gap_unit_later.samples
+        );
       if (mon.slice_gap_two_first.samples != 0 || mon.slice_gap_two_later.samples != 0)
-        $display("TB SLICE GAP after a two-macroblock unit: %0d first slices, %0d later slices measured",
-                 mon.slice_gap_two_first.samples, mon.slice_gap_two_later.samples);
+        $display(
+            "TB SLICE GAP after a two-macroblock unit: %0d first slices, %0d later slices measured",
+            mon.slice_gap_two_first.samples,
+            mon.slice_gap_two_later.samples
+        );
       if (mon.later_decision.samples != 0) begin
         line = "TB LATER DECISION idle cycles:";
-        foreach (mon.later_decision_counts[gap]) line = {line, $sformatf(" %0d x%0d", gap, mon.later_decision_counts[gap])};
+        foreach (mon.later_decision_counts[gap])
+        line = {line, $sformatf(" %0d x%0d", gap, mon.later_decision_counts[gap])};
         $display("%s", line);
-        $display("TB LATER DECISION %0d later slices judged, worst %0d idle cycles %s", mon.later_decision.samples,
-                 mon.later_decision.worst, mon.later_decision_worst);
+        $display("TB LATER DECISION %0d later slices judged, worst %0d idle cycles %s",
+                 mon.later_decision.samples, mon.later_decision.worst, mon.later_decision_worst);
       end
       foreach (figures[i]) begin
         figures[i].print();
         if (figures[i].samples != 0 && figures[i].worst > figures[i].limit)
-          rc_log::fail($sformatf("%s: %0d against a limit of %0d, worst at cycle %0d", figures[i].name,
-                                 figures[i].worst, figures[i].limit, figures[i].worst_cycle));
+          rc_log::fail($sformatf(
+                       "%s: %0d against a limit of %0d, worst at cycle %0d",
+                       figures[i].name,
+                       figures[i].worst,
+                       figures[i].limit,
+                       figures[i].worst_cycle
+                       ));
         if (figures[i].samples == 0 && rc_env_param(keys[i]) != 0)
           rc_log::fail($sformatf("%s: no sample was taken", figures[i].name));
       end
@@ -1603,16 +1916,31 @@ package akb_rc_tb_pkg;
       for (int m = 0; m < 3; m++) begin
         line = $sformatf("TB SLICE GAP later slices in %s after", ModeNames[m]);
         for (int u = 0; u < UnitClasses; u++)
-          for (int t = 0; t < 2; t++) begin
-            if (short_tail_required(m, u, t) || mon.short_tail_later[m][u][t][0] + mon.short_tail_later[m][u][t][1] != 0)
-              line = {line, $sformatf(" %s/%0d %0d+%0d", UnitClassNames[u], t + 1, mon.short_tail_later[m][u][t][0],
-                                      mon.short_tail_later[m][u][t][1])};
-            if (required && short_tail_required(m, u, t))
-              for (int o = 0; o < 2; o++)
-                if (mon.short_tail_later[m][u][t][o] == 0)
-                  rc_log::fail($sformatf("no judged later slice in %s after a last unit of %0d in units of %s, the slice before of %s stream",
-                                         ModeNames[m], t + 1, UnitClassNames[u], o ? "another" : "the same"));
-          end
+        for (int t = 0; t < 2; t++) begin
+          if (short_tail_required(
+                  m, u, t
+              ) || mon.short_tail_later[m][u][t][0] + mon.short_tail_later[m][u][t][1] != 0)
+            line = {
+              line,
+              $sformatf(
+                  " %s/%0d %0d+%0d",
+                  UnitClassNames[u],
+                  t + 1,
+                  mon.short_tail_later[m][u][t][0],
+                  mon.short_tail_later[m][u][t][1]
+              )
+            };
+          if (required && short_tail_required(m, u, t))
+            for (int o = 0; o < 2; o++)
+            if (mon.short_tail_later[m][u][t][o] == 0)
+              rc_log::fail($sformatf(
+                           "no judged later slice in %s after a last unit of %0d in units of %s, the slice before of %s stream",
+                           ModeNames[m],
+                           t + 1,
+                           UnitClassNames[u],
+                           o ? "another" : "the same"
+                           ));
+        end
         $display("%s", line);
       end
     endfunction
@@ -1711,8 +2039,10 @@ package akb_rc_tb_pkg;
       mon.slice_end_gap.print();
       mon.boundary_first_gap.print();
       mon.boundary_later_gap.print();
-      $display("TB OFFER request gaps %0d, activity gaps %0d", mon.req_offer_gaps, mon.act_offer_gaps);
-      if (mon.boundary_later_gap.samples == 0) rc_log::fail("no later slice followed another slice");
+      $display("TB OFFER request gaps %0d, activity gaps %0d", mon.req_offer_gaps,
+               mon.act_offer_gaps);
+      if (mon.boundary_later_gap.samples == 0)
+        rc_log::fail("no later slice followed another slice");
       if (mon.req_offer_gaps != 0 || mon.act_offer_gaps != 0)
         rc_log::fail("requests or activity were not offered without a break");
     endtask
@@ -1724,11 +2054,14 @@ package akb_rc_tb_pkg;
       int groups = rc_env_param("groups");
       offers_per_group = 1;
       test_targets();
-      $display("TB OFFER request gaps %0d, activity gaps %0d", mon.req_offer_gaps, mon.act_offer_gaps);
+      $display("TB OFFER request gaps %0d, activity gaps %0d", mon.req_offer_gaps,
+               mon.act_offer_gaps);
       $display("TB GROUPS %0d, later slices judged %0d", groups, mon.later_decision.samples);
       if (groups == 0) rc_log::fail("the case sends no groups of requests");
       else if (mon.later_decision.samples != groups)
-        rc_log::fail($sformatf("%0d later slice decisions judged in %0d groups", mon.later_decision.samples, groups));
+        rc_log::fail(
+            $sformatf(
+            "%0d later slice decisions judged in %0d groups", mon.later_decision.samples, groups));
       if (mon.req_offer_gaps != 0 || mon.act_offer_gaps != 0)
         rc_log::fail("requests or activity of a group were not offered without a break");
     endtask
@@ -1747,7 +2080,7 @@ package akb_rc_tb_pkg;
       rc_probe record_probes[$];
       int probes;
       gap_pct = 0;
-      bp_pct = 0;
+      bp_pct  = 0;
       check_reset_values();
       setup_block();
 
@@ -1765,22 +2098,23 @@ package akb_rc_tb_pkg;
       stat_pause = 1;
       foreach (record_probes[i]) counter_probe(2, record_probes[i]);
       stat_pause = 0;
-      rpt_hold = 1;
+      rpt_hold   = 1;
       run_actions();
       rpt_hold = 0;
       $display("TB COUNTER PROBES %0d of %0d", probes_run, probes);
-      if (probes_run != probes) rc_log::fail($sformatf("%0d of %0d counter probes ran", probes_run, probes));
+      if (probes_run != probes)
+        rc_log::fail($sformatf("%0d of %0d counter probes ran", probes_run, probes));
     endtask
 
     task run();
       build();
       apb.idle();
-      vif.req_tvalid <= 1'b0;
-      vif.act_tvalid <= 1'b0;
+      vif.req_tvalid  <= 1'b0;
+      vif.act_tvalid  <= 1'b0;
       vif.stat_tvalid <= 1'b0;
-      vif.sqp_tready <= 1'b0;
+      vif.sqp_tready  <= 1'b0;
       vif.mbqp_tready <= 1'b0;
-      vif.rpt_tready <= 1'b0;
+      vif.rpt_tready  <= 1'b0;
       fork
         drive_act();
         drive_stat();
@@ -1813,9 +2147,10 @@ package akb_rc_tb_pkg;
       print_targets();
       if (mon.measure) check_port_targets();
       mon.cov.print();
-      $display("TB SUMMARY test=%s case=%s seed=%0d requests=%0d qps=%0d records=%0d reports=%0d errors=%0d rate_misses=%0d",
-               opt.test, opt.case_name, opt.seed, mon.requests, mon.mbqp_beats, mon.records, mon.reports,
-               rc_log::errors, rc_log::rate_misses);
+      $display(
+          "TB SUMMARY test=%s case=%s seed=%0d requests=%0d qps=%0d records=%0d reports=%0d errors=%0d rate_misses=%0d",
+          opt.test, opt.case_name, opt.seed, mon.requests, mon.mbqp_beats, mon.records,
+          mon.reports, rc_log::errors, rc_log::rate_misses);
       if (rc_log::errors != 0) $fatal(1, "FAILED %s", opt.test);
 
       // No coverage file is written after $fatal under Verilator, so a
@@ -1826,7 +2161,8 @@ package akb_rc_tb_pkg;
         $display("TB END test=%s: no testbench check failed", opt.test);
       end else begin
 `ifdef VERILATOR
-        $display("TB END test=%s: %0d rate figures missed, no other check failed", opt.test, rc_log::rate_misses);
+        $display("TB END test=%s: %0d rate figures missed, no other check failed", opt.test,
+                 rc_log::rate_misses);
 `else
         $fatal(1, "FAILED %s: %0d rate figures missed", opt.test, rc_log::rate_misses);
 `endif
