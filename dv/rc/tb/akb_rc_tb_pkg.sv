@@ -793,12 +793,12 @@ package akb_rc_tb_pkg;
 
     function string slice_text(rc_slice_seen slice);
       return $sformatf(
-          "stream %0d (%s, units of %0d, %0d macroblock%s from %0d)",
+          "stream %0d (%s, units of %0d, %0d %s from %0d)",
           slice.stream,
           ModeNames[slice.mode],
           slice.unit,
           slice.mbs,
-          slice.mbs == 1 ? "" : "s",
+          slice.mbs == 1 ? "macroblock" : "macroblocks",
           slice.first_mb
       );
     endfunction
@@ -822,7 +822,7 @@ package akb_rc_tb_pkg;
       end
       if (gap != 0)
         $display(
-            "TB SLICE GAP %0d at cycle %0d: %s slice of %s after %s, whose last unit is %0d macroblock%s",
+            "TB SLICE GAP %0d at cycle %0d: %s slice of %s after %s, whose last unit is %0d %s",
             gap,
             vif.cycle,
             first ? "first" : "later",
@@ -833,7 +833,7 @@ package akb_rc_tb_pkg;
                 previous_slice
             ),
             previous_slice.last_unit,
-            previous_slice.last_unit == 1 ? "" : "s"
+            previous_slice.last_unit == 1 ? "macroblock" : "macroblocks"
         );
       slice_gap.add(gap, vif.cycle);
       short_tail_gap(gap, first);
