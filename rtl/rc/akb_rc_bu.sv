@@ -6,8 +6,9 @@
 // progress from a per-stream table, read while the slice waits at the head
 // of the slice queue, or straight from the flops when it follows a slice of
 // the same stream. The snapshot side works out ahead what each decision needs
-// of the feedback, so a decision is only the part that chains from the
-// previous unit's QP: four steps in CBR and VBR, none in constant QP.
+// of the feedback. From a full result a unit is decided in the cycle the
+// unit before it leaves, so units of any size follow each other without a
+// bubble, and without one a decision takes four steps in CBR and VBR.
 module akb_rc_bu
   import akb_rc_pkg::*;
 #(
@@ -42,16 +43,11 @@ module akb_rc_bu
 
   localparam int unsigned AddrW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned ProjW = 40;
-  localparam int unsigned DiffW = QpW + 1;
-  localparam int unsigned DeltaW = 17;
-  localparam int unsigned SlopeW = 28;
   localparam int unsigned WideLogW = BuLogW;
   localparam int unsigned StepQpW = BuQpW;
-  localparam int unsigned GuardW = BuGuardW;
   localparam int unsigned SnapStep = 1;
   localparam int unsigned LastStep = 3;
   localparam logic [WidthW-1:0] GuardMin = WidthW'(32);
-  localparam logic signed [DeltaW-1:0] DeltaScale = DeltaW'(683);
 
   // what later slices of an open picture need
   typedef struct packed {
@@ -146,21 +142,48 @@ module akb_rc_bu
   logic next_first;
   rc_bu_pic_t cur_pic;
   rc_bu_pic_t next_pic;
+  logic next_known;
   logic snap_hit;
+  logic snap_full;
+  logic snap_guard;
+  logic snap_cur_slot;
+  logic next_full;
   logic snap_use;
   rc_bu_snap_t snap_slot;
+  rc_bu_snap_t next_slot;
+  rc_bu_snap_t [BuSlots-1:0] snap_slots;
   logic [PosW-1:0] snap_pos_q;
   logic [BitsW-1:0] snap_bits_q;
   logic snap_room_open_q;
   logic signed [StepQpW-1:0] snap_guard_qp_q;
+  logic snap_guard_ok_q;
   logic idle_snap;
+
+  // next unit
+  logic load_take;
+  logic load_read;
+  progress_t load_prog;
+  mb_count_t load_left;
+  mb_count_t load_len;
+  // The short path needs only the position, guard QP and thresholds.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rc_bu_snap_t load_snap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic load_ready;
+  logic load_rate;
+  logic load_guard_start;
+  logic fast_load;
+  logic fast_over;
+  logic fast_unmet;
+  qp_t fast_qp;
 
   // decision datapath
   logic [1:0] step_q;
-  logic signed [DeltaW-1:0] delta_q;
+  logic signed [BuDeltaW-1:0] delta_q;
   logic signed [WideLogW-1:0] slope_q;
+  log_t slot_ls[BuSlots];
+  log_t slot_lgs[BuSlots];
   log_t ls;
-  logic signed [GuardW-1:0] lgs;
   log_t lgs_clamped;
   logic [31:0] exp_value;
   logic [31:0] exp_q;
@@ -181,6 +204,7 @@ module akb_rc_bu
   qp_t q_clip;
   logic rate_mode;
   logic decided;
+  logic guard_wait;
   logic held;
   logic signed [StepQpW-1:0] guard_floor;
   logic signed [StepQpW-1:0] guard_q;
@@ -263,7 +287,13 @@ module akb_rc_bu
   // Units end at the next multiple of bu_size, and in CBR and VBR also at
   // the next multiple of the guard period.
   assign guard_period = (prog_q.width < GuardMin) ? GuardMin : prog_q.width;
-  assign bu_boundary  = (prog_q.bu_size != '0) && (prog_q.to_boundary == prog_q.bu_size);
+  assign bu_boundary  = at_boundary(prog_q);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic at_boundary(progress_t p);
+    return (p.bu_size != '0) && (p.to_boundary == p.bu_size);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic mb_count_t unit_length(progress_t p, mb_count_t left);
@@ -343,6 +373,9 @@ module akb_rc_bu
     pic.log_pic_mbs   = p.log_pic_mbs;
     pic.alpha         = p.alpha;
     pic.qp_base       = p.qp_base;
+    pic.qp_lo         = p.qp_lo;
+    pic.qp_hi         = p.qp_hi;
+    pic.bu_tol        = p.bu_tol;
     return pic;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -362,7 +395,7 @@ module akb_rc_bu
       unique case (state_q)
         ST_IDLE: begin
           if (take) begin
-            state_q <= (slice_i.error || slice_i.req.first_slice) ? ST_PUSH : ST_START;
+            state_q <= (slice_i.error || slice_i.req.first_slice || fast_load) ? ST_PUSH : ST_START;
           end
         end
         ST_START: begin
@@ -373,16 +406,16 @@ module akb_rc_bu
           end
         end
         ST_DECIDE: begin
-          if (step_q == 2'(LastStep)) begin
+          if (decided) begin
             state_q <= ST_PUSH;
           end
         end
         ST_PUSH: begin
           if (handover) begin
-            state_q <= (slice_i.error || slice_i.req.first_slice) ? ST_PUSH : ST_START;
+            state_q <= (slice_i.error || slice_i.req.first_slice || fast_load) ? ST_PUSH : ST_START;
           end else if (slice_end) begin
             state_q <= ST_IDLE;
-          end else if (push) begin
+          end else if (push && !fast_load) begin
             state_q <= ST_START;
           end
         end
@@ -427,6 +460,15 @@ module akb_rc_bu
       unit_unmet_q <= 1'b0;
     end
 
+    if (fast_load) begin
+      unit_mbs_q <= load_len;
+      unit_qp_q <= fast_qp;
+      unit_pos_q <= load_snap.position;
+      unit_guard_start_q <= load_guard_start;
+      unit_guard_q <= fast_over;
+      unit_unmet_q <= fast_over && fast_unmet;
+    end
+
     if (state_q == ST_START) begin
       unit_mbs_q <= unit_len;
       unit_qp_q <= prog_q.qp_cur;
@@ -455,10 +497,16 @@ module akb_rc_bu
   assign cur_want = (state_q == ST_START) || (state_q == ST_DECIDE) || cur_later;
   assign next_first = slice_i.req.first_slice &&
       ((first_len != slice_i.req.slice_mbs) || !slice_i.req.last_slice);
-  assign next_want = slice_valid_i && !slice_i.error && (next_first || (read_needed && next_ready));
+  assign next_want = slice_valid_i && !slice_i.error && (next_first || read_needed);
+  assign next_known = slice_i.req.first_slice || next_ready;
 
-  assign cur_pic = pic_of(prog_q, last_stream_q);
-  assign next_pic = pic_of(slice_i.req.first_slice ? plan_prog : next_prog, slice_i.req.stream);
+  // A later slice's picture is named by the slice itself, so its snapshot
+  // can be taken before its progress is read.
+  always_comb begin
+    cur_pic = pic_of(prog_q, last_stream_q);
+    next_pic = pic_of(slice_i.req.first_slice ? plan_prog : next_prog, slice_i.req.stream);
+    next_pic.pic_seq = slice_i.pic_seq;
+  end
   assign snap_use = snap_hit && (((state_q == ST_START) && !rate_mode) ||
                                  ((state_q == ST_DECIDE) && (step_q == 2'(SnapStep))));
 
@@ -469,15 +517,23 @@ module akb_rc_bu
       .cur_refresh_i  (cur_later),
       .cur_i          (cur_pic),
       .next_want_i    (next_want),
+      .next_known_i   (next_known),
       .next_i         (next_pic),
       .next_first_i   (slice_i.req.first_slice),
       .next_position_i(slice_i.plan.position),
       .drop_i         (take && slice_i.req.first_slice),
       .drop_stream_i  (slice_i.req.stream),
       .drop_keep_i    (slice_i.pic_seq),
-      .use_i          (snap_use),
-      .hit_o          (snap_hit),
-      .snap_o         (snap_slot),
+      .use_cur_i      (snap_use || (fast_load && !load_read)),
+      .use_next_i     (fast_load && load_read),
+      .cur_hit_o      (snap_hit),
+      .cur_full_o     (snap_full),
+      .cur_guard_o    (snap_guard),
+      .cur_slot_o     (snap_cur_slot),
+      .next_full_o    (next_full),
+      .cur_snap_o     (snap_slot),
+      .next_snap_o    (next_slot),
+      .slots_o        (snap_slots),
       .snap_valid_o   (snap_valid_o),
       .snap_ready_i   (snap_ready_i),
       .snap_req_o     (snap_req_o),
@@ -486,20 +542,90 @@ module akb_rc_bu
       .idle_o         (idle_snap)
   );
 
+  // next unit
+  // A unit that follows in the same slice chains from the unit leaving now,
+  // and a later slice's first unit from the progress it takes over. Either
+  // is decided here when its picture has a full result, and a later slice
+  // of another stream only once its progress read has settled.
+  assign load_take = take && !slice_i.error && !slice_i.req.first_slice;
+  assign load_read = load_take && read_needed;
+
+  always_comb begin
+    if (!load_take) begin
+      load_prog = prog_write;
+      load_left = left_q - unit_mbs_q;
+    end else if (read_needed) begin
+      load_prog = next_prog_q;
+      load_left = slice_i.req.slice_mbs;
+    end else begin
+      load_prog = (state_q == ST_PUSH && !slice_q.error) ? prog_write : prog_q;
+      load_left = slice_i.req.slice_mbs;
+    end
+  end
+
+  assign load_len = unit_length(load_prog, load_left);
+  assign load_snap = load_read ? next_slot : snap_slot;
+  assign load_ready = load_read ? (next_valid_q && next_full) : snap_full;
+  assign load_rate = (load_prog.mode == MODE_CBR) || (load_prog.mode == MODE_VBR);
+  assign load_guard_start = load_rate && !load_take && !at_boundary(load_prog);
+  assign fast_load = load_ready && ((push && !unit_last) || load_take);
+
+  // decision from a full result
+  always_comb begin
+    logic signed [StepQpW-1:0] qc;
+    logic signed [StepQpW-1:0] floor_qp;
+    logic signed [StepQpW-1:0] guard_qp;
+    logic signed [StepQpW-1:0] pick;
+    qc = StepQpW'(load_prog.qp_cur);
+    floor_qp = qc + StepQpW'(1);
+    if (!load_snap.room_open) begin
+      guard_qp = StepQpW'(51);
+    end else if (load_snap.guard_qp < floor_qp) begin
+      guard_qp = floor_qp;
+    end else begin
+      guard_qp = load_snap.guard_qp;
+    end
+    fast_over  = load_rate && (load_prog.qp_cur < load_snap.guard_below);
+    fast_unmet = !load_snap.room_open || (guard_qp > StepQpW'(load_prog.qp_hi));
+
+    if (!load_rate || (!fast_over && load_guard_start)) begin
+      pick = qc;
+    end else if (fast_over) begin
+      pick = guard_qp;
+    end else if (load_prog.qp_cur < load_snap.up_below) begin
+      pick = qc + StepQpW'($signed({1'b0, load_prog.bu_step}));
+    end else if (load_prog.qp_cur >= load_snap.down_from) begin
+      pick = qc - StepQpW'($signed({1'b0, load_prog.bu_step}));
+    end else begin
+      pick = qc;
+    end
+
+    if (pick < StepQpW'(load_prog.qp_lo)) begin
+      fast_qp = load_prog.qp_lo;
+    end else if (pick > StepQpW'(load_prog.qp_hi)) begin
+      fast_qp = load_prog.qp_hi;
+    end else begin
+      fast_qp = QpW'(pick);
+    end
+  end
+
   // decision steps
   // In constant QP the unit keeps qc and takes the snapshot's position as it
   // leaves START. In CBR and VBR the slope does not need the snapshot, so a
   // decision waits for its picture's result only in the step that uses it.
+  // A result may come before its guard QP, which the last step then waits
+  // for only when the guard acts.
   assign rate_mode = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
-  assign held      = snap_use && !rate_mode;
-  assign decided   = (state_q == ST_DECIDE) && (step_q == 2'(LastStep));
+  assign held = snap_use && !rate_mode;
+  assign guard_wait = (state_q == ST_DECIDE) && (step_q == 2'(LastStep)) && over_q && !snap_guard_ok_q;
+  assign decided = (state_q == ST_DECIDE) && (step_q == 2'(LastStep)) && !guard_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= '0;
     end else if (state_q == ST_START) begin
       step_q <= '0;
-    end else if ((state_q == ST_DECIDE) && (step_q != 2'(SnapStep) || snap_hit)) begin
+    end else if ((state_q == ST_DECIDE) && (step_q != 2'(SnapStep) || snap_hit) && !guard_wait) begin
       step_q <= step_q + 2'd1;
     end
   end
@@ -521,35 +647,37 @@ module akb_rc_bu
       .log_o(lp)
   );
 
-  assign ls  = LogW'(snap_slot.base - slope_q);
-  assign lgs = snap_slot.lg0 - GuardW'(slope_q);
-
-  // EXP2 saturates from 32 * 256 up, and gives zero below zero
+  // Both slots are worked before the picture's one is picked, so that the
+  // slot lookup runs beside the subtraction rather than ahead of EXP2.
   always_comb begin
-    if (lgs < 0) begin
-      lgs_clamped = '1;
-    end else if (lgs > GuardW'(8192)) begin
-      lgs_clamped = LogW'(8192);
-    end else begin
-      lgs_clamped = LogW'(lgs);
+    for (int unsigned i = 0; i < BuSlots; i++) begin
+      slot_ls[i]  = LogW'(snap_slots[i].base - slope_q);
+      slot_lgs[i] = bu_guard_log(snap_slots[i].lg0, slope_q);
     end
   end
+
+  assign ls = slot_ls[snap_cur_slot];
+  assign lgs_clamped = slot_lgs[snap_cur_slot];
 
   assign gproj = ProjW'(snap_bits_q) + ProjW'(guard_exp_q);
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_START) begin
-      delta_q <= (DeltaW'(DiffW'(prog_q.qp_cur) - DiffW'(prog_q.qp_base)) * DeltaScale) >>> 4;
+      delta_q <= bu_delta(prog_q.qp_cur, prog_q.qp_base);
     end
     if (snap_use) begin
       snap_pos_q       <= snap_slot.position;
       snap_bits_q      <= snap_slot.bits;
       snap_room_open_q <= snap_slot.room_open;
       snap_guard_qp_q  <= snap_slot.guard_qp;
+      snap_guard_ok_q  <= snap_guard;
+    end else if (guard_wait && snap_guard) begin
+      snap_guard_qp_q <= snap_slot.guard_qp;
+      snap_guard_ok_q <= 1'b1;
     end
     if (state_q == ST_DECIDE) begin
       unique case (step_q)
-        2'd0:    slope_q <= WideLogW'((SlopeW'(delta_q) * $signed({1'b0, prog_q.alpha})) >>> 8);
+        2'd0:    slope_q <= bu_slope(delta_q, prog_q.alpha);
         2'd1: begin
           exp_q       <= exp_value;
           guard_exp_q <= guard_exp_value;
@@ -615,9 +743,9 @@ module akb_rc_bu
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      err_q.valid  <= decided && over_q && guard_unmet;
+      err_q.valid  <= (decided && over_q && guard_unmet) || (fast_load && fast_over && fast_unmet);
       err_q.code   <= ERR_BOUND_UNMET;
-      err_q.stream <= slice_q.req.stream;
+      err_q.stream <= load_take ? slice_i.req.stream : slice_q.req.stream;
     end
   end
 
@@ -721,6 +849,14 @@ module akb_rc_bu
   `AKB_ASSERT(a_take_after_read, take && read_needed |-> next_ready, clk_i, rst_ni)
   `AKB_ASSERT(a_read_alone, next_read |-> !ram_we, clk_i, rst_ni)
   `AKB_ASSERT(a_resp_not_lost, push && first_unit_q && resp_valid_q |-> resp_ready_i, clk_i, rst_ni)
+  `AKB_ASSERT(
+      a_next_picture,
+      next_valid_q && slice_valid_i && read_needed |-> next_prog_q.pic_seq == slice_i.pic_seq,
+      clk_i, rst_ni)
+  `AKB_ASSERT(
+      a_fast_in_range,
+      fast_load && load_rate |-> (load_prog.qp_cur >= load_prog.qp_lo) && (load_prog.qp_cur <= load_prog.qp_hi),
+      clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -741,6 +877,7 @@ module akb_rc_bu
   `AKB_COVER(c_bu_held, held, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_wait, (state_q == ST_DECIDE) && (step_q == 2'(SnapStep)) && !snap_hit,
              clk_i, rst_ni)
+  `AKB_COVER(c_bu_guard_wait, guard_wait, clk_i, rst_ni)
 
   // slices that follow without a bubble
   logic after_one;
@@ -751,6 +888,14 @@ module akb_rc_bu
   `AKB_COVER(c_bu_first_after_one, after_one && slice_i.req.first_slice, clk_i, rst_ni)
   `AKB_COVER(c_bu_later_after_one, after_one && !slice_i.req.first_slice, clk_i, rst_ni)
   `AKB_COVER(c_bu_resp_reuse, push && first_unit_q && resp_valid_q, clk_i, rst_ni)
+
+  // units decided in the cycle the unit before leaves
+  `AKB_COVER(c_bu_fast_unit, fast_load && !load_take && load_rate, clk_i, rst_ni)
+  `AKB_COVER(c_bu_fast_forward, fast_load && load_take && !load_read && load_rate, clk_i, rst_ni)
+  `AKB_COVER(c_bu_fast_read, fast_load && load_read && load_rate, clk_i, rst_ni)
+  `AKB_COVER(c_bu_fast_guard, fast_load && fast_over && !fast_unmet, clk_i, rst_ni)
+  `AKB_COVER(c_bu_fast_unmet, fast_load && fast_over && fast_unmet, clk_i, rst_ni)
+  `AKB_COVER(c_bu_fast_cqp, fast_load && !load_rate, clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

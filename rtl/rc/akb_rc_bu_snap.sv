@@ -3,11 +3,11 @@
 // We take feedback snapshots ahead of the decisions and work out everything
 // a decision needs that does not depend on the previous unit's QP: the
 // remaining-macroblock log, the projection base, the guard rate and the
-// guard QP from its own divider. Two result slots, tagged with stream and
-// picture, hold the picture being split and the one the next slice belongs
-// to. A decision takes the newest result of its picture, and a taken result
-// is refreshed while later decisions of the picture remain, so decisions
-// never wait for a snapshot round trip once their picture has a result.
+// guard QP from its own divider. The result is then searched over the clip
+// range for the QPs at which the decision changes, so that a decision from a
+// full result is a few compares. Two slots, tagged with stream and picture,
+// hold the picture being split and the one the next slice belongs to, and a
+// result serves the four-step decision before its search ends.
 module akb_rc_bu_snap
   import akb_rc_pkg::*;
 (
@@ -18,6 +18,7 @@ module akb_rc_bu_snap
     input logic                  cur_refresh_i,
     input rc_bu_pic_t            cur_i,
     input logic                  next_want_i,
+    input logic                  next_known_i,
     input rc_bu_pic_t            next_i,
     input logic                  next_first_i,
     input logic       [PosW-1:0] next_position_i,
@@ -26,9 +27,16 @@ module akb_rc_bu_snap
     input stream_t  drop_stream_i,
     input pic_seq_t drop_keep_i,
 
-    input  logic        use_i,
-    output logic        hit_o,
-    output rc_bu_snap_t snap_o,
+    input  logic                      use_cur_i,
+    input  logic                      use_next_i,
+    output logic                      cur_hit_o,
+    output logic                      cur_full_o,
+    output logic                      cur_guard_o,
+    output logic                      cur_slot_o,
+    output logic                      next_full_o,
+    output rc_bu_snap_t               cur_snap_o,
+    output rc_bu_snap_t               next_snap_o,
+    output rc_bu_snap_t [BuSlots-1:0] slots_o,
 
     output logic         snap_valid_o,
     input  logic         snap_ready_i,
@@ -41,18 +49,27 @@ module akb_rc_bu_snap
 
   `include "akb_assert.svh"
 
-  localparam int unsigned Slots = 2;
+  localparam int unsigned Slots = BuSlots;
   localparam int unsigned GuardQuoW = 8;
   localparam int unsigned LastCalc = 3;
+  localparam int unsigned InvW = 41;
+  localparam int unsigned ThrW = InvW + 2;
+  localparam int unsigned Searches = 3;
+  localparam int unsigned CountW = 7;
+  localparam int unsigned SearchEnd = 30;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     JOB_IDLE,
     JOB_SNAP,
-    JOB_CALC
+    JOB_HOLD,
+    JOB_CALC,
+    JOB_SEARCH
   } job_state_e;
 
   logic [Slots-1:0] slot_valid_q;
   logic [Slots-1:0] slot_used_q;
+  logic [Slots-1:0] slot_full_q;
+  logic [Slots-1:0] slot_guard_q;
   stream_t slot_stream_q[Slots];
   pic_seq_t slot_seq_q[Slots];
   rc_bu_snap_t slot_data_q[Slots];
@@ -61,23 +78,32 @@ module akb_rc_bu_snap
   logic [Slots-1:0] job_match;
   logic [Slots-1:0] dropped;
   logic cur_hit;
+  logic cur_full;
   logic next_hit;
+  logic next_full;
   logic cur_used;
-  logic [$clog2(Slots)-1:0] cur_slot;
-  logic [$clog2(Slots)-1:0] dest;
+  logic cur_slot;
+  logic next_slot;
+  logic recent_q;
+  logic dest;
 
   // job
   job_state_e job_q;
-  // The model rate is worked out as the job starts.
-  /* verilator lint_off UNUSEDSIGNAL */
   rc_bu_pic_t pic_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic pic_known_q;
   logic cancel_q;
   logic [1:0] step_q;
+  logic cur_need;
+  logic next_need;
   logic start_cur;
   logic start_next;
+  logic pick_next;
   logic job_start;
-  logic job_done;
+  logic calc_early;
+  logic calc_done;
+  logic early_q;
+  logic partial_q;
+  logic search_done;
   logic job_for_cur;
   logic job_for_next;
   logic job_wanted;
@@ -88,7 +114,9 @@ module akb_rc_bu_snap
   logic [1:0] discard_q;
   logic job_planned;
   logic job_drop;
-  logic job_write;
+  logic write_partial;
+  logic write_full;
+  logic write_guard;
   logic rate_mode;
   rc_bu_pic_t job_pic;
 
@@ -128,6 +156,47 @@ module akb_rc_bu_snap
   logic div_busy;
   rc_bu_snap_t result;
 
+  // threshold search
+  logic signed [BuLogW:0] tol_hi;
+  logic signed [BuLogW:0] tol_lo;
+  logic [6:0] step_hi_q;
+  logic [6:0] step_lo_q;
+  logic [5:0] whole_hi_q;
+  logic [5:0] whole_lo_q;
+  logic [1:0] edge_hi_q;
+  logic [1:0] edge_lo_q;
+  logic [InvW-1:0] least_hi_q;
+  logic [InvW-1:0] least_lo_q;
+  logic signed [ThrW-1:0] up_limit_q;
+  logic signed [ThrW-1:0] down_limit_q;
+  logic [CountW-1:0] range_q;
+  logic [4:0] count_q;
+  logic [CountW-1:0] found_q[Searches];
+  logic [1:0] issue_sel;
+  logic [2:0] issue_round;
+  logic issue;
+  logic [CountW-1:0] issue_cand;
+  qp_t issue_qp;
+  logic p1_valid_q;
+  logic p2_valid_q;
+  logic p3_valid_q;
+  logic [1:0] p1_sel_q;
+  logic [1:0] p2_sel_q;
+  logic [1:0] p3_sel_q;
+  logic [CountW-1:0] p1_cand_q;
+  logic [CountW-1:0] p2_cand_q;
+  logic [CountW-1:0] p3_cand_q;
+  logic p1_in_q;
+  logic p2_in_q;
+  logic p3_in_q;
+  logic signed [BuDeltaW-1:0] p1_delta_q;
+  logic signed [BuLogW-1:0] p2_slope_q;
+  logic [31:0] p3_exp_q;
+  logic [31:0] p3_gexp_q;
+  logic [31:0] probe_exp;
+  logic [31:0] probe_gexp;
+  logic probe_true;
+
   // slot lookup
   always_comb begin
     for (int unsigned i = 0; i < Slots; i++) begin
@@ -138,56 +207,74 @@ module akb_rc_bu_snap
       job_match[i] = slot_valid_q[i] && (slot_stream_q[i] == pic_q.stream) &&
           (slot_seq_q[i] == pic_q.pic_seq);
       dropped[i] = drop_i && (slot_stream_q[i] == drop_stream_i) && (slot_seq_q[i] != drop_keep_i);
+      slots_o[i] = slot_data_q[i];
     end
   end
 
-  assign cur_hit  = |cur_match;
+  assign cur_hit = |cur_match;
+  assign cur_full = |(cur_match & slot_full_q);
   assign next_hit = |next_match;
-  assign cur_slot = cur_match[1] ? 1'b1 : 1'b0;
+  assign next_full = |(next_match & slot_full_q);
+  assign cur_slot = cur_match[1];
+  assign next_slot = next_match[1];
   assign cur_used = slot_used_q[cur_slot];
 
-  assign hit_o    = cur_hit;
-  assign snap_o   = slot_data_q[cur_slot];
+  assign cur_hit_o = cur_hit;
+  assign cur_full_o = cur_full;
+  assign cur_guard_o = |(cur_match & slot_guard_q);
+  assign cur_slot_o = cur_slot;
+  assign next_full_o = next_full;
+  assign cur_snap_o = slot_data_q[cur_slot];
+  assign next_snap_o = slot_data_q[next_slot];
 
   // A result goes to its picture's slot, else to one that holds neither the
-  // current picture nor the next one.
+  // current picture nor the next one, and of two such, to the one less
+  // recently written or taken. The other then is most often a picture whose
+  // later slice is still to come.
   always_comb begin
     if (|job_match) begin
-      dest = job_match[1] ? 1'b1 : 1'b0;
+      dest = job_match[1];
     end else if (!slot_valid_q[0]) begin
       dest = 1'b0;
     end else if (!slot_valid_q[1]) begin
       dest = 1'b1;
     end else if (cur_match[0] || (next_want_i && next_match[0])) begin
       dest = 1'b1;
-    end else begin
+    end else if (cur_match[1] || (next_want_i && next_match[1])) begin
       dest = 1'b0;
+    end else begin
+      dest = !recent_q;
     end
   end
 
   // job choice
-  // A picture without a result comes first, then the next slice's picture,
-  // then a refresh of a result that a decision has taken.
-  assign start_cur = cur_want_i && (!cur_hit || (cur_used && cur_refresh_i));
-  assign start_next = next_want_i && !next_hit;
+  // A picture being split without any result comes first, then a next
+  // slice's picture without a full one, then a picture being split whose
+  // result is only partial or was taken while more decisions are to come.
+  assign cur_need = cur_want_i && !cur_hit;
+  assign next_need = next_want_i && !next_full;
+  assign start_cur = cur_need || (cur_want_i && cur_refresh_i && (!cur_full || cur_used));
+  assign start_next = next_need;
+  assign pick_next = !cur_need && start_next;
   assign job_start = (job_q == JOB_IDLE) && (start_cur || start_next);
-  assign job_pic = (cur_want_i && !cur_hit) || !start_next ? cur_i : next_i;
-  assign job_planned = !((cur_want_i && !cur_hit) || !start_next) && next_first_i;
+  assign job_pic = pick_next ? next_i : cur_i;
+  assign job_planned = pick_next && next_first_i;
 
   assign rate_mode = (pic_q.mode == MODE_CBR) || (pic_q.mode == MODE_VBR);
-  assign job_done = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && (!rate_mode || !div_busy);
+  assign calc_early = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && !early_q;
+  assign calc_done = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && (!rate_mode || !div_busy);
+  assign search_done = (job_q == JOB_SEARCH) && (count_q == 5'(SearchEnd));
 
   // Work that no decision waits for gives way. A job is dropped when its
-  // picture is no longer wanted, or when it only refreshes a result while
-  // another wanted picture has none. A snapshot already taken by the
-  // feedback unit still comes back and is thrown away, so the next job's
-  // request need not wait for it.
+  // picture is no longer wanted, or when its picture has a result while
+  // another wanted picture lacks the one it needs. A snapshot already taken
+  // by the feedback unit still comes back and is thrown away, so the next
+  // job's request need not wait for it.
   assign job_for_cur = (pic_q.stream == cur_i.stream) && (pic_q.pic_seq == cur_i.pic_seq);
   assign job_for_next = (pic_q.stream == next_i.stream) && (pic_q.pic_seq == next_i.pic_seq);
   assign job_wanted = (cur_want_i && job_for_cur) || (next_want_i && job_for_next);
-  assign other_miss = (cur_want_i && !cur_hit && !job_for_cur) ||
-      (next_want_i && !next_hit && !job_for_next);
-  assign abort_point = (job_q == JOB_CALC) ||
+  assign other_miss = (cur_need && !job_for_cur) || (next_need && !job_for_next);
+  assign abort_point = (job_q == JOB_HOLD) || ((job_q == JOB_CALC) && !early_q) || (job_q == JOB_SEARCH) ||
       ((job_q == JOB_SNAP) && !snap_answer && (snap_wait_q || snap_take));
   assign job_abort = abort_point && (!job_wanted || (|job_match && other_miss));
 
@@ -195,11 +282,25 @@ module akb_rc_bu_snap
     if (!rst_ni) begin
       job_q          <= JOB_IDLE;
       step_q         <= '0;
+      count_q        <= '0;
       snap_pending_q <= 1'b0;
       snap_wait_q    <= 1'b0;
       discard_q      <= '0;
       cancel_q       <= 1'b0;
+      pic_known_q    <= 1'b0;
+      early_q        <= 1'b0;
+      partial_q      <= 1'b0;
     end else begin
+      // Once the partial result is out, the job runs on until the guard QP
+      // is in its slot, because a decision may be waiting for it.
+      if (job_start) begin
+        early_q   <= 1'b0;
+        partial_q <= 1'b0;
+      end else if (calc_early) begin
+        early_q   <= 1'b1;
+        partial_q <= write_partial;
+      end
+
       unique case (job_q)
         JOB_IDLE: begin
           if (job_start && job_planned) begin
@@ -213,16 +314,36 @@ module akb_rc_bu_snap
         JOB_SNAP: begin
           if (job_abort) begin
             job_q <= JOB_IDLE;
+          end else if (snap_answer && pic_known_q) begin
+            job_q  <= JOB_CALC;
+            step_q <= '0;
           end else if (snap_answer) begin
+            job_q <= JOB_HOLD;
+          end
+        end
+        JOB_HOLD: begin
+          if (job_abort) begin
+            job_q <= JOB_IDLE;
+          end else if (pic_known_q) begin
             job_q  <= JOB_CALC;
             step_q <= '0;
           end
         end
         JOB_CALC: begin
-          if (job_done || job_abort) begin
+          if (job_abort || (calc_done && !rate_mode)) begin
             job_q <= JOB_IDLE;
+          end else if (calc_done) begin
+            job_q   <= JOB_SEARCH;
+            count_q <= '0;
           end else if (step_q != 2'(LastCalc) && !div_wait) begin
             step_q <= step_q + 2'd1;
+          end
+        end
+        JOB_SEARCH: begin
+          if (job_abort || search_done) begin
+            job_q <= JOB_IDLE;
+          end else begin
+            count_q <= count_q + 5'd1;
           end
         end
         default: job_q <= JOB_IDLE;
@@ -246,18 +367,30 @@ module akb_rc_bu_snap
       end else if (job_drop) begin
         cancel_q <= 1'b1;
       end
+
+      // A later slice's picture is known by stream and picture as soon as
+      // it reaches the head, and its constants once its progress is read.
+      if (job_start) begin
+        pic_known_q <= !pick_next || next_known_i;
+      end else if ((job_q != JOB_IDLE) && next_known_i && job_for_next) begin
+        pic_known_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_start) begin
-      pic_q        <= job_pic;
-      rate_model_q <= BuGuardW'(job_pic.log_predicted) - BuGuardW'(job_pic.log_pic_mbs);
-      guard_bias_q <= (guard_alpha <<< 7) + guard_alpha - BuGuardW'(1);
+    if (job_start || ((job_q != JOB_IDLE) && !pic_known_q && next_known_i && job_for_next)) begin
+      pic_q <= job_start ? job_pic : next_i;
     end
   end
 
-  assign guard_alpha  = BuGuardW'($signed({1'b0, job_pic.alpha}));
+  // model rate and divider bias of the job's picture
+  assign guard_alpha = BuGuardW'($signed({1'b0, pic_q.alpha}));
+
+  always_ff @(posedge clk_i) begin
+    rate_model_q <= BuGuardW'(pic_q.log_predicted) - BuGuardW'(pic_q.log_pic_mbs);
+    guard_bias_q <= (guard_alpha <<< 7) + guard_alpha - BuGuardW'(1);
+  end
 
   // snapshot handshake
   // The feedback unit answers one snapshot at a time, so a new request waits
@@ -368,42 +501,208 @@ module akb_rc_bu_snap
       .busy_o (div_busy)
   );
 
+  // tolerance bounds as projections
+  // The tolerance steps compare LOG2(proj) with LOG2(Tbu) + tol and
+  // LOG2(Tbu) - tol. LOG2 is monotonic, so each compare is the same as one
+  // of proj with the least value whose LOG2 reaches the bound, and that
+  // value less the snapshot's bits bounds EXP2 alone.
+  assign tol_hi = (BuLogW + 1)'(pic_q.log_target_mb) + (BuLogW + 1)'($signed(
+      {1'b0, pic_q.bu_tol}
+  )) + (BuLogW + 1)'(1);
+  assign tol_lo = (BuLogW + 1)'(pic_q.log_target_mb) - (BuLogW + 1)'($signed({1'b0, pic_q.bu_tol}));
+
+  // Within one integer part, the fraction step is the first table entry
+  // that reaches the bound's fraction (64 for none).
+  function automatic logic [6:0] fraction_step(logic [7:0] fraction);
+    logic [6:0] step;
+    step = 7'd64;
+    for (int j = 63; j >= 0; j--) begin
+      if (Log2Table[j] >= fraction) begin
+        step = 7'(j);
+      end
+    end
+    return step;
+  endfunction
+
+  // 0 for a bound at or below zero, 1 for one no 40-bit value reaches
+  function automatic logic [1:0] bound_edge(logic signed [BuLogW:0] bound);
+    if (bound <= 0) begin
+      return 2'd0;
+    end else if (bound[BuLogW:8] >= (BuLogW - 7)'(40)) begin
+      return 2'd1;
+    end
+    return 2'd2;
+  endfunction
+
+  function automatic logic [InvW-1:0] least_value(logic [1:0] edge_kind, logic [6:0] step,
+                                                  logic [5:0] whole);
+    logic [47:0] scaled;
+    scaled = ((48'd64 + 48'(step)) << whole) + 48'd63;
+    if (edge_kind == 2'd0) begin
+      return '0;
+    end else if (edge_kind == 2'd1) begin
+      return InvW'(1) << 40;
+    end
+    return InvW'(scaled >> 6);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    step_hi_q  <= fraction_step(tol_hi[7:0]);
+    step_lo_q  <= fraction_step(tol_lo[7:0]);
+    whole_hi_q <= tol_hi[13:8];
+    whole_lo_q <= tol_lo[13:8];
+    edge_hi_q  <= bound_edge(tol_hi);
+    edge_lo_q  <= bound_edge(tol_lo);
+    least_hi_q <= least_value(edge_hi_q, step_hi_q, whole_hi_q);
+    least_lo_q <= least_value(edge_lo_q, step_lo_q, whole_lo_q);
+  end
+
+  // threshold search
+  // Three bitwise searches count the QPs of the clip range, from its low
+  // end, at which the tolerance steps up, does not step down and the guard
+  // acts. Each count holds while the QP rises, because the projections only
+  // fall with it. A probe takes three registered stages, so the searches
+  // share one pipeline and each round takes four cycles.
+  always_ff @(posedge clk_i) begin
+    if (calc_done) begin
+      up_limit_q   <= $signed({2'b00, least_hi_q}) - $signed(ThrW'({1'b0, snap_bits_q}));
+      down_limit_q <= $signed({2'b00, least_lo_q}) - $signed(ThrW'({1'b0, snap_bits_q}));
+      range_q      <= CountW'(pic_q.qp_hi - pic_q.qp_lo) + CountW'(1);
+    end
+  end
+
+  assign issue_sel = count_q[1:0];
+  assign issue_round = count_q[4:2];
+  assign issue = (job_q == JOB_SEARCH) && (issue_sel != 2'd3) && (issue_round != 3'd7);
+  assign issue_cand = found_q[issue_sel] | (CountW'(1) << (3'd6 - issue_round));
+  assign issue_qp = pic_q.qp_lo + QpW'(issue_cand - CountW'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= issue && !job_abort;
+      p2_valid_q <= p1_valid_q && (job_q == JOB_SEARCH) && !job_abort;
+      p3_valid_q <= p2_valid_q && (job_q == JOB_SEARCH) && !job_abort;
+    end
+  end
+
+  akb_rc_exp2 u_probe_exp (
+      .y_i    (LogW'(base_q - p2_slope_q)),
+      .value_o(probe_exp)
+  );
+
+  akb_rc_exp2 u_probe_gexp (
+      .y_i    (bu_guard_log(lg0_q, p2_slope_q)),
+      .value_o(probe_gexp)
+  );
+
+  always_ff @(posedge clk_i) begin
+    p1_sel_q   <= issue_sel;
+    p1_cand_q  <= issue_cand;
+    p1_in_q    <= issue_cand <= range_q;
+    p1_delta_q <= bu_delta(issue_qp, pic_q.qp_base);
+
+    p2_sel_q   <= p1_sel_q;
+    p2_cand_q  <= p1_cand_q;
+    p2_in_q    <= p1_in_q;
+    p2_slope_q <= bu_slope(p1_delta_q, pic_q.alpha);
+
+    p3_sel_q   <= p2_sel_q;
+    p3_cand_q  <= p2_cand_q;
+    p3_in_q    <= p2_in_q;
+    p3_exp_q   <= probe_exp;
+    p3_gexp_q  <= probe_gexp;
+  end
+
   always_comb begin
-    result           = '0;
-    result.position  = snap_pos_q;
-    result.bits      = snap_bits_q;
-    result.base      = base_q;
-    result.lg0       = lg0_q;
-    result.room_open = room_open_q;
-    result.guard_qp  = BuQpW'(pic_q.qp_base) + $signed({2'b00, div_quot}) - BuQpW'(128);
+    unique case (p3_sel_q)
+      2'd0: probe_true = $signed(ThrW'({1'b0, p3_exp_q})) >= up_limit_q;
+      2'd1: probe_true = $signed(ThrW'({1'b0, p3_exp_q})) >= down_limit_q;
+      default: probe_true = $signed((CpbW + 1)'({1'b0, p3_gexp_q})) > room_q;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Searches; i++) begin
+      if (calc_done) begin
+        found_q[i] <= '0;
+      end else if ((job_q == JOB_SEARCH) && p3_valid_q && p3_in_q && (p3_sel_q == 2'(i)) &&
+                   probe_true) begin
+        found_q[i] <= p3_cand_q;
+      end
+    end
+  end
+
+  always_comb begin
+    result             = '0;
+    result.position    = snap_pos_q;
+    result.bits        = snap_bits_q;
+    result.base        = base_q;
+    result.lg0         = lg0_q;
+    result.room_open   = room_open_q;
+    result.guard_qp    = BuQpW'(pic_q.qp_base) + $signed({2'b00, div_quot}) - BuQpW'(128);
+    result.up_below    = pic_q.qp_lo + QpW'(found_q[0]);
+    result.down_from   = pic_q.qp_lo + QpW'(found_q[1]);
+    result.guard_below = pic_q.qp_lo + QpW'(found_q[2]);
   end
 
   // slots
+  // A partial result does not replace a full one of its picture, so
+  // decisions keep the short path while a refresh is searched.
   assign job_drop = drop_i && (job_q != JOB_IDLE) && (pic_q.stream == drop_stream_i) &&
       (pic_q.pic_seq != drop_keep_i);
-  assign job_write = job_done && !cancel_q && !job_drop;
+  assign write_partial = calc_early && rate_mode && !job_abort && !cancel_q && !job_drop &&
+      !(|(job_match & slot_full_q));
+  assign write_guard = calc_done && rate_mode && partial_q && !cancel_q && !job_drop;
+  assign write_full = ((calc_done && !rate_mode) || search_done) && !job_abort && !cancel_q &&
+      !job_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
       slot_used_q  <= '0;
+      slot_full_q  <= '0;
+      slot_guard_q <= '0;
+      recent_q     <= 1'b0;
     end else begin
-      if (use_i && cur_hit) begin
+      if (write_partial || write_full) begin
+        recent_q <= dest;
+      end else if (use_cur_i && cur_hit) begin
+        recent_q <= cur_slot;
+      end else if (use_next_i && next_hit) begin
+        recent_q <= next_slot;
+      end
+
+      if (use_cur_i && cur_hit) begin
         slot_used_q[cur_slot] <= 1'b1;
       end
+      if (use_next_i && next_hit) begin
+        slot_used_q[next_slot] <= 1'b1;
+      end
       slot_valid_q <= slot_valid_q & ~dropped;
-      if (job_write) begin
+      if (write_partial || write_full) begin
         slot_valid_q[dest] <= 1'b1;
         slot_used_q[dest]  <= 1'b0;
+        slot_full_q[dest]  <= write_full;
+        slot_guard_q[dest] <= write_full;
+      end
+      if (write_guard) begin
+        slot_guard_q[dest] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_write) begin
+    if (write_partial || write_full) begin
       slot_stream_q[dest] <= pic_q.stream;
       slot_seq_q[dest]    <= pic_q.pic_seq;
       slot_data_q[dest]   <= result;
+    end
+    if (write_guard) begin
+      slot_data_q[dest].guard_qp <= result.guard_qp;
     end
   end
 
@@ -416,16 +715,24 @@ module akb_rc_bu_snap
   `AKB_ASSERT(a_discard_bound, discard_q != 2'd3, clk_i, rst_ni)
   `AKB_ASSERT(a_answer_awaited, snap_answer |-> (job_q == JOB_SNAP), clk_i, rst_ni)
   `AKB_ASSERT(a_one_slot_per_picture, !(cur_match[0] && cur_match[1]), clk_i, rst_ni)
-  `AKB_ASSERT(a_guard_quotient_ready, job_done && rate_mode |-> !div_busy, clk_i, rst_ni)
+  `AKB_ASSERT(a_guard_quotient_ready, calc_done && rate_mode |-> !div_busy, clk_i, rst_ni)
+  `AKB_ASSERT(a_guard_after_partial, calc_early && rate_mode |-> !calc_done, clk_i, rst_ni)
+  `AKB_ASSERT(a_guard_slot, write_guard |-> |job_match, clk_i, rst_ni)
+  `AKB_ASSERT(a_known_before_calc, (job_q == JOB_CALC) |-> pic_known_q, clk_i, rst_ni)
+  `AKB_ASSERT(a_search_range, (job_q == JOB_SEARCH) |-> (pic_q.qp_hi >= pic_q.qp_lo), clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 
 `ifndef AKB_NO_SVA
   /* verilator lint_off SYNCASYNCNET */
-  `AKB_COVER(c_bu_snap_next, job_start && !(cur_want_i && !cur_hit) && start_next, clk_i, rst_ni)
-  `AKB_COVER(c_bu_snap_refresh, job_start && cur_hit && !start_next, clk_i, rst_ni)
-  `AKB_COVER(c_bu_snap_reuse, use_i && cur_hit && cur_used, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_next, job_start && pick_next, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_refresh, job_start && !pick_next && cur_hit, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_reuse, use_cur_i && cur_hit && cur_used, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_abort, job_abort, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_discard, snap_rvalid_i && (discard_q != '0), clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_hold, (job_q == JOB_HOLD) && pic_known_q, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_search_abort, (job_q == JOB_SEARCH) && job_abort, clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_keep_full, calc_done && rate_mode && |(job_match & slot_full_q), clk_i,
+             rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

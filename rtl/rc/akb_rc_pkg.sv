@@ -415,6 +415,7 @@ package akb_rc_pkg;
   localparam int unsigned BuLogW = LogW + 2;
   localparam int unsigned BuGuardW = 26;
   localparam int unsigned BuQpW = QpW + 3;
+  localparam int unsigned BuSlots = 2;
 
   typedef struct packed {
     stream_t                stream;
@@ -428,16 +429,53 @@ package akb_rc_pkg;
     log_t                   log_pic_mbs;
     logic [9:0]             alpha;
     qp_t                    qp_base;
+    qp_t                    qp_lo;
+    qp_t                    qp_hi;
+    logic [7:0]             bu_tol;
   } rc_bu_pic_t;
 
+  // A full result also holds the QPs at which its decision changes: for a
+  // previous QP qc in the clip range, the tolerance steps up while qc is
+  // below up_below, steps down from down_from on, and the guard acts while
+  // qc is below guard_below.
   typedef struct packed {
     logic [PosW-1:0]            position;
     logic [BitsW-1:0]           bits;
-    logic signed [BuLogW-1:0]   base;       // LOG2(Tbu) + LOG2(rem) - LOG2(pic_mbs)
+    logic signed [BuLogW-1:0]   base;         // LOG2(Tbu) + LOG2(rem) - LOG2(pic_mbs)
     logic signed [BuGuardW-1:0] lg0;
     logic                       room_open;
-    logic signed [BuQpW-1:0]    guard_qp;   // qb + DIVC(6 * (lg0 - LOG2(room)), alpha)
+    logic signed [BuQpW-1:0]    guard_qp;     // qb + DIVC(6 * (lg0 - LOG2(room)), alpha)
+    qp_t                        up_below;
+    qp_t                        down_from;
+    qp_t                        guard_below;
   } rc_bu_snap_t;
+
+  // QP slope of a decision, as ((qc - qb) * 683) >> 4 and then
+  // (alpha * d) >> 8, and the guard's EXP2 argument clamped to where EXP2
+  // is exact
+  localparam int unsigned BuDeltaW = 17;
+  localparam int unsigned BuSlopeW = 28;
+
+  function automatic logic signed [BuDeltaW-1:0] bu_delta(qp_t qc, qp_t qb);
+    return (BuDeltaW'((QpW + 1)'(qc) - (QpW + 1)'(qb)) * $signed(BuDeltaW'(683))) >>> 4;
+  endfunction
+
+  function automatic logic signed [BuLogW-1:0] bu_slope(logic signed [BuDeltaW-1:0] delta,
+                                                        logic [9:0] alpha);
+    return BuLogW'((BuSlopeW'(delta) * $signed({1'b0, alpha})) >>> 8);
+  endfunction
+
+  function automatic log_t bu_guard_log(logic signed [BuGuardW-1:0] lg0,
+                                        logic signed [BuLogW-1:0] slope);
+    logic signed [BuGuardW-1:0] lgs;
+    lgs = lg0 - BuGuardW'(slope);
+    if (lgs < 0) begin
+      return '1;
+    end else if (lgs > BuGuardW'(8192)) begin
+      return LogW'(8192);
+    end
+    return LogW'(lgs);
+  endfunction
 
   // completion job, akb_rc_fb -> akb_rc_ctx
   typedef struct packed {
