@@ -56,7 +56,6 @@ module akb_rc_bu_snap
   localparam int unsigned ThrW = InvW + 2;
   localparam int unsigned Searches = 3;
   localparam int unsigned CountW = 7;
-  localparam int unsigned SearchEnd = 30;
 
   typedef enum logic [2:0] {
     JOB_IDLE,
@@ -101,8 +100,8 @@ module akb_rc_bu_snap
   logic job_start;
   logic calc_early;
   logic calc_done;
-  logic early_q;
   logic partial_q;
+  logic guard_pending_q;
   logic search_done;
   logic job_for_cur;
   logic job_for_next;
@@ -169,14 +168,20 @@ module akb_rc_bu_snap
   logic [InvW-1:0] least_lo_q;
   logic signed [ThrW-1:0] up_limit_q;
   logic signed [ThrW-1:0] down_limit_q;
+  logic [CountW-1:0] range;
   logic [CountW-1:0] range_q;
-  logic [4:0] count_q;
+  logic issuing_q;
+  logic [1:0] sel_q;
+  logic [2:0] bit_q;
   logic [CountW-1:0] found_q[Searches];
-  logic [1:0] issue_sel;
-  logic [2:0] issue_round;
   logic issue;
+  logic taken;
+  logic [CountW-1:0] bit_mask;
+  logic [CountW-1:0] cand_kept;
+  logic [CountW-1:0] cand_taken;
   logic [CountW-1:0] issue_cand;
-  qp_t issue_qp;
+  logic signed [BuDeltaW-1:0] delta_kept;
+  logic signed [BuDeltaW-1:0] delta_taken;
   logic p1_valid_q;
   logic p2_valid_q;
   logic p3_valid_q;
@@ -261,9 +266,10 @@ module akb_rc_bu_snap
   assign job_planned = pick_next && next_first_i;
 
   assign rate_mode = (pic_q.mode == MODE_CBR) || (pic_q.mode == MODE_VBR);
-  assign calc_early = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && !early_q;
-  assign calc_done = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && (!rate_mode || !div_busy);
-  assign search_done = (job_q == JOB_SEARCH) && (count_q == 5'(SearchEnd));
+  assign calc_early = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && rate_mode;
+  assign calc_done = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && !rate_mode;
+  assign search_done = (job_q == JOB_SEARCH) && !issuing_q && !p1_valid_q && !p2_valid_q &&
+      !p3_valid_q && !guard_pending_q;
 
   // Work that no decision waits for gives way. A job is dropped when its
   // picture is no longer wanted, or when its picture has a result while
@@ -274,31 +280,52 @@ module akb_rc_bu_snap
   assign job_for_next = (pic_q.stream == next_i.stream) && (pic_q.pic_seq == next_i.pic_seq);
   assign job_wanted = (cur_want_i && job_for_cur) || (next_want_i && job_for_next);
   assign other_miss = (cur_need && !job_for_cur) || (next_need && !job_for_next);
-  assign abort_point = (job_q == JOB_HOLD) || ((job_q == JOB_CALC) && !early_q) || (job_q == JOB_SEARCH) ||
+  assign abort_point = (job_q == JOB_HOLD) || (job_q == JOB_CALC) ||
+      ((job_q == JOB_SEARCH) && !guard_pending_q) ||
       ((job_q == JOB_SNAP) && !snap_answer && (snap_wait_q || snap_take));
   assign job_abort = abort_point && (!job_wanted || (|job_match && other_miss));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q          <= JOB_IDLE;
-      step_q         <= '0;
-      count_q        <= '0;
-      snap_pending_q <= 1'b0;
-      snap_wait_q    <= 1'b0;
-      discard_q      <= '0;
-      cancel_q       <= 1'b0;
-      pic_known_q    <= 1'b0;
-      early_q        <= 1'b0;
-      partial_q      <= 1'b0;
+      job_q           <= JOB_IDLE;
+      step_q          <= '0;
+      issuing_q       <= 1'b0;
+      sel_q           <= '0;
+      bit_q           <= '0;
+      guard_pending_q <= 1'b0;
+      snap_pending_q  <= 1'b0;
+      snap_wait_q     <= 1'b0;
+      discard_q       <= '0;
+      cancel_q        <= 1'b0;
+      pic_known_q     <= 1'b0;
+      partial_q       <= 1'b0;
     end else begin
       // Once the partial result is out, the job runs on until the guard QP
       // is in its slot, because a decision may be waiting for it.
       if (job_start) begin
-        early_q   <= 1'b0;
         partial_q <= 1'b0;
       end else if (calc_early) begin
-        early_q   <= 1'b1;
         partial_q <= write_partial;
+      end
+      if (calc_early && !job_abort) begin
+        guard_pending_q <= 1'b1;
+      end else if ((job_q != JOB_SEARCH) || !div_busy) begin
+        guard_pending_q <= 1'b0;
+      end
+
+      // search rounds, from bit 6 only when the clip range has 64 QPs
+      if (calc_early) begin
+        issuing_q <= 1'b1;
+        sel_q     <= '0;
+        bit_q     <= (range == CountW'(64)) ? 3'd6 : 3'd5;
+      end else if (issue) begin
+        sel_q <= (sel_q == 2'(Searches - 1)) ? 2'd0 : sel_q + 2'd1;
+        if (sel_q == 2'(Searches - 1)) begin
+          bit_q <= bit_q - 3'd1;
+          if (bit_q == 3'd0) begin
+            issuing_q <= 1'b0;
+          end
+        end
       end
 
       unique case (job_q)
@@ -330,20 +357,17 @@ module akb_rc_bu_snap
           end
         end
         JOB_CALC: begin
-          if (job_abort || (calc_done && !rate_mode)) begin
+          if (job_abort || calc_done) begin
             job_q <= JOB_IDLE;
-          end else if (calc_done) begin
-            job_q   <= JOB_SEARCH;
-            count_q <= '0;
-          end else if (step_q != 2'(LastCalc) && !div_wait) begin
+          end else if (calc_early) begin
+            job_q <= JOB_SEARCH;
+          end else if (!div_wait) begin
             step_q <= step_q + 2'd1;
           end
         end
         JOB_SEARCH: begin
           if (job_abort || search_done) begin
             job_q <= JOB_IDLE;
-          end else begin
-            count_q <= count_q + 5'd1;
           end
         end
         default: job_q <= JOB_IDLE;
@@ -563,19 +587,26 @@ module akb_rc_bu_snap
   // acts. Each count holds while the QP rises, because the projections only
   // fall with it. A probe takes three registered stages, so the searches
   // share one pipeline and each round takes four cycles.
+  assign range = CountW'(pic_q.qp_hi - pic_q.qp_lo) + CountW'(1);
+
   always_ff @(posedge clk_i) begin
-    if (calc_done) begin
+    if (calc_early) begin
       up_limit_q   <= $signed({2'b00, least_hi_q}) - $signed(ThrW'({1'b0, snap_bits_q}));
       down_limit_q <= $signed({2'b00, least_lo_q}) - $signed(ThrW'({1'b0, snap_bits_q}));
-      range_q      <= CountW'(pic_q.qp_hi - pic_q.qp_lo) + CountW'(1);
+      range_q      <= range;
     end
   end
 
-  assign issue_sel = count_q[1:0];
-  assign issue_round = count_q[4:2];
-  assign issue = (job_q == JOB_SEARCH) && (issue_sel != 2'd3) && (issue_round != 3'd7);
-  assign issue_cand = found_q[issue_sel] | (CountW'(1) << (3'd6 - issue_round));
-  assign issue_qp = pic_q.qp_lo + QpW'(issue_cand - CountW'(1));
+  // A search's next probe is issued in the cycle its last one is judged, so
+  // both candidates are formed and the judgement picks one.
+  assign issue = (job_q == JOB_SEARCH) && issuing_q;
+  assign taken = p3_valid_q && p3_in_q && probe_true;
+  assign bit_mask = CountW'(1) << bit_q;
+  assign cand_kept = found_q[sel_q] | bit_mask;
+  assign cand_taken = p3_cand_q | bit_mask;
+  assign issue_cand = taken ? cand_taken : cand_kept;
+  assign delta_kept = bu_delta(pic_q.qp_lo + QpW'(cand_kept - CountW'(1)), pic_q.qp_base);
+  assign delta_taken = bu_delta(pic_q.qp_lo + QpW'(cand_taken - CountW'(1)), pic_q.qp_base);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -600,10 +631,10 @@ module akb_rc_bu_snap
   );
 
   always_ff @(posedge clk_i) begin
-    p1_sel_q   <= issue_sel;
+    p1_sel_q   <= sel_q;
     p1_cand_q  <= issue_cand;
     p1_in_q    <= issue_cand <= range_q;
-    p1_delta_q <= bu_delta(issue_qp, pic_q.qp_base);
+    p1_delta_q <= taken ? delta_taken : delta_kept;
 
     p2_sel_q   <= p1_sel_q;
     p2_cand_q  <= p1_cand_q;
@@ -627,7 +658,7 @@ module akb_rc_bu_snap
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < Searches; i++) begin
-      if (calc_done) begin
+      if (calc_early) begin
         found_q[i] <= '0;
       end else if ((job_q == JOB_SEARCH) && p3_valid_q && p3_in_q && (p3_sel_q == 2'(i)) &&
                    probe_true) begin
@@ -656,9 +687,9 @@ module akb_rc_bu_snap
       (pic_q.pic_seq != drop_keep_i);
   assign write_partial = calc_early && rate_mode && !job_abort && !cancel_q && !job_drop &&
       !(|(job_match & slot_full_q));
-  assign write_guard = calc_done && rate_mode && partial_q && !cancel_q && !job_drop;
-  assign write_full = ((calc_done && !rate_mode) || search_done) && !job_abort && !cancel_q &&
-      !job_drop;
+  assign write_guard = (job_q == JOB_SEARCH) && guard_pending_q && !div_busy && partial_q &&
+      !cancel_q && !job_drop;
+  assign write_full = (calc_done || search_done) && !job_abort && !cancel_q && !job_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -715,8 +746,9 @@ module akb_rc_bu_snap
   `AKB_ASSERT(a_discard_bound, discard_q != 2'd3, clk_i, rst_ni)
   `AKB_ASSERT(a_answer_awaited, snap_answer |-> (job_q == JOB_SNAP), clk_i, rst_ni)
   `AKB_ASSERT(a_one_slot_per_picture, !(cur_match[0] && cur_match[1]), clk_i, rst_ni)
-  `AKB_ASSERT(a_guard_quotient_ready, calc_done && rate_mode |-> !div_busy, clk_i, rst_ni)
-  `AKB_ASSERT(a_guard_after_partial, calc_early && rate_mode |-> !calc_done, clk_i, rst_ni)
+  `AKB_ASSERT(a_guard_quotient_ready, search_done |-> !div_busy, clk_i, rst_ni)
+  `AKB_ASSERT(a_guard_after_partial, calc_early |-> div_busy, clk_i, rst_ni)
+  `AKB_ASSERT(a_probe_order, issue && taken |-> p3_sel_q == sel_q, clk_i, rst_ni)
   `AKB_ASSERT(a_guard_slot, write_guard |-> |job_match, clk_i, rst_ni)
   `AKB_ASSERT(a_known_before_calc, (job_q == JOB_CALC) |-> pic_known_q, clk_i, rst_ni)
   `AKB_ASSERT(a_search_range, (job_q == JOB_SEARCH) |-> (pic_q.qp_hi >= pic_q.qp_lo), clk_i, rst_ni)
@@ -731,8 +763,7 @@ module akb_rc_bu_snap
   `AKB_COVER(c_bu_snap_discard, snap_rvalid_i && (discard_q != '0), clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_hold, (job_q == JOB_HOLD) && pic_known_q, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_search_abort, (job_q == JOB_SEARCH) && job_abort, clk_i, rst_ni)
-  `AKB_COVER(c_bu_snap_keep_full, calc_done && rate_mode && |(job_match & slot_full_q), clk_i,
-             rst_ni)
+  `AKB_COVER(c_bu_snap_keep_full, calc_early && |(job_match & slot_full_q), clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
