@@ -237,7 +237,8 @@ test_of() {
   esac
 }
 
-next_id=$((existing + 1))
+# ids go on from the highest one, since removed rows leave gaps
+next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > top) top = n } END { print top + 1 }' "$table")
 while IFS=$'\t' read -r unit file line kind list; do
   op=$(tr ',' '\n' <<< "$list" | shuf -n 1 --random-source=<(random_source "$file:$line"))
   old=$(sed -n "${line}p" "$root/$file")
