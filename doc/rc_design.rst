@@ -203,52 +203,88 @@ snapshot side (``akb_rc_bu_snap``) takes the feedback snapshots and works out
 everything a decision needs that does not depend on the previous unit's QP:
 ``LOG2(rem)``, the projection base ``ls0``, the guard's ``lg0``, whether
 there is room under ``Umb``, and the guard QP ``qb + DIVC(...)`` from its own
-divider. What is left for the decision itself is the chain from ``qc``: the
+divider. It then searches the picture's clip range for the QPs at which the
+decision changes, and a result with those QPs is *full*. A unit whose picture
+has a full result is decided in the cycle the unit before it enters the
+basic-unit queue, so decided units can enter the queue one a cycle, whatever
+their size, in every mode.
+
+The search rests on the decision being monotonic in ``qc``. The slope
+``(alpha * d) >> 8`` only rises with ``qc``, EXP2 and LOG2 only rise with
+their arguments, so ``proj`` and ``gproj`` only fall as ``qc`` rises. The
+tolerance therefore steps up for every ``qc`` below some QP, steps down from
+some QP on, and the guard acts below a third one. The two LOG2 compares
+become compares of EXP2 alone: LOG2 is monotonic, so ``lp > LOG2(Tbu) + tol``
+holds exactly when ``proj`` reaches the least value whose LOG2 is above the
+bound, and that value less the snapshot's ``bits`` is a bound on EXP2. The
+least value comes from the table in one cycle: the first entry that reaches
+the bound's fraction gives the six bits below the leading one. The guard
+compare is already one of EXP2 with ``Umb - bits``. Three bitwise searches
+then count, from the low end of the clip range, the QPs at which each
+compare holds, six rounds for a range of up to 63 QPs and seven for 64. A
+probe takes three registered stages (``d``, the slope, both EXP2), so the
+three searches share one pipeline, and each issues its next probe in the
+cycle its last one is judged, with both possible candidates formed ahead.
+The short decision is then ``qc`` compared with the three QPs, the guard QP
+raised to at least ``qc + 1``, the step and the clip. It gives exactly what
+the four steps would give from the same snapshot.
+
+A result can be used before its search ends. It is *partial* from the step
+after the logs and the guard rate, which is also when the search starts,
+and a decision on a partial result runs the four registered steps: the
 slope, both EXP2 projections, the guard compare, LOG2 of the projection, the
-tolerance steps and the clip, in four registered steps. A unit's decision
-starts in the cycle after the unit before it enters the basic-unit queue, so
-in CBR and VBR decided units enter the queue six cycles apart, and in
-constant QP, where the decision keeps ``qc`` and needs only a snapshot
-position, two cycles apart.
+tolerance steps and the clip. The guard QP comes six cycles later from the
+divider, and the last step waits for it only when the guard acts. A job
+cannot be dropped while that guard QP is due. A partial result never
+replaces a full one of its picture, so decisions keep the short path while a
+newer snapshot is searched, and the full result replaces the older one when
+its search ends. The search ends 22 cycles after it starts (25 with a range
+of 64 QPs).
 
 The snapshot side keeps two results, each tagged with its stream and
-picture. A decision waits in its second step until its picture has a result,
-takes the newest one and marks it taken. A taken result is worked out again
-from a new snapshot while more decisions of its picture are to come, so a
-decision never waits for the snapshot round trip once its picture has a
-result, and two decisions can share a snapshot when they come close
-together. The reported position names the snapshot each one used, which is
-all the model needs. A result can be used 14 cycles after its work starts:
-the request goes out in the next cycle, the answer comes three cycles after
-it is taken, the logs and the guard rate take three more, and the guard's
-divider six. The snapshot side picks its work in this order:
+picture. A decision takes the newest result of its picture and marks it
+taken. A taken result is worked out again from a new snapshot while more
+decisions of its picture are to come, so decisions share snapshots when they
+come close together. The reported position names the snapshot each one
+used, which is all the model needs. A result is partial eight cycles after
+its work starts: the request goes out in the next cycle, the answer comes
+three cycles after it is taken, and the logs and the guard rate take three
+more. The snapshot side picks its work in this order:
 
 #. the picture being split, when one of its decisions waits or more are to
    come and it has no result
 #. the picture of the slice at the head of the slice queue, when that is a
    first slice of a picture that will need a decision, or a later slice that
-   follows a slice of another stream
-#. a new snapshot for the picture being split, when its result was taken and
-   more of its decisions are to come
+   follows a slice of another stream, and it has no full result
+#. the picture being split again, when its result is partial, or was taken
+   while more of its decisions are to come
 
 Work that no decision waits for gives way. A job is dropped when its picture
-is no longer wanted, or when it only refreshes a result while another wanted
-picture has none. The feedback unit answers one snapshot at a time, so a
-dropped job whose request it has taken still has its answer come back, and
-the next request goes out after that answer is thrown away. A decision whose
-picture has no result when its slice is taken therefore waits for the
-snapshot side's work: it takes up to 16 cycles when that work starts as the
-slice is taken, and about three cycles more when a refresh's snapshot is in
-flight at that moment. That happens only to a later slice of another stream
-that reaches the head of the slice queue as the slice before it ends.
+is no longer wanted, or when its picture has a result while another wanted
+picture lacks the one it needs. The feedback unit answers one snapshot at a
+time, so a dropped job whose request it has taken still has its answer come
+back, and the next request goes out after that answer is thrown away. A new
+result goes to its picture's slot, else to a slot that holds neither the
+picture being split nor the head slice's, and of two such to the one less
+recently written or taken. The other one is then most often the picture of a
+later slice still to come, as when two streams interleave and a slice of a
+third comes between them.
+
+A later slice of another stream names its picture itself, so its snapshot
+work can start as soon as it reaches the head, before its progress word is
+read. The work then waits after the answer until the read has given it the
+picture's constants. A later slice that reaches the head as the slice before
+it ends, and whose picture lost its result, therefore has its first
+decision about 14 cycles after the take, and one whose picture kept a result
+has it at once or after the four steps.
 
 A first slice's picture has had no QP issued, so no record of it can have
 come back. Its first result is worked out from the empty snapshot at the
-plan's position, without a request to the feedback unit, and can be used
-ten cycles after its work starts, which is the cycle the slice reaches the
-head when the snapshot side is free. When a first slice of a stream is
-taken, results and work of that stream's older pictures are dropped, because
-the two-bit picture number comes round again after four pictures.
+plan's position, without a request to the feedback unit, and is partial four
+cycles after its work starts, which is the cycle the slice reaches the head
+when the snapshot side is free. When a first slice of a stream is taken,
+results and work of that stream's older pictures are dropped, because the
+two-bit picture number comes round again after four pictures.
 
 The next slice is taken from the slice queue in the cycle the current
 slice's last unit enters the basic-unit queue. What it needs before its
@@ -268,29 +304,27 @@ first unit can leave depends on its kind:
      - in the cycle after the take, without a decision
    * - later slice of the stream of the newest slice without error
      - the flops, as that slice's last unit updated them
-     - after a decision that starts in the cycle after the take
+     - in the cycle after the take when the picture has a full result,
+       else after the four steps
    * - later slice of another stream
      - the progress table, read while the slice waits at the head
-     - after a decision that starts in the cycle after the take
+     - in the cycle after the take when the read has settled and the
+       picture has a full result, else after the four steps
 
 An ending slice without error writes its progress to the table in the cycle
 of the take. A later slice of another stream therefore has its word read in
 an earlier cycle, while it waits at the head, and is taken only after that
-read. The read also gives the snapshot side the picture constants it needs
-to work out the slice's result before the take. A slice that reaches the
-head while the unit is idle is read in that cycle and taken in the next.
+read. A slice that reaches the head while the unit is idle is read in that
+cycle and taken in the next.
 
 For example, take two pictures of 130 macroblocks of one stream in CBR, each
-in two slices of 65, with units of 8. The first slice's last unit is
-macroblock 64 alone. The units before it were decided six cycles apart while
-their beats took eight, so the queue holds several units when that one is
-decided. The later slice shares the picture, and so its result, and its
-first unit enters the queue six cycles after the one-macroblock unit, while
-earlier beats are still queued, so its first QP beat follows the single beat
-of the last unit directly. With units under about eight macroblocks in CBR
-and VBR, or under two in constant QP, the decisions cannot keep ahead of the
-beats, and units inside a slice and a later slice's first unit can then
-wait for their decision.
+in two slices of 65, with units of 4. The first slice's last unit is
+macroblock 64 alone. Once the picture's first search has ended, the units of
+four are decided a cycle apart, faster than their beats, so the queue fills
+while the beats drain it. The one-macroblock unit is decided in the cycle
+the unit before it leaves, and the later slice's first unit, which shares
+the picture and so its full result, in the cycle after that. Its first QP
+beat follows the single beat of the last unit directly.
 
 The unit keeps one slice QP response at a time for the request unit's
 response queue. The next slice's first unit may go out in the cycle that
@@ -303,8 +337,9 @@ Timing plan
 The clock is 480 MHz (2.08 ns). LOG2 and EXP2 are a leading-one search, a
 shift and a 64-entry table, each given a register stage on both sides by its
 user. The engine has one pipelined multiplier and a radix-4 sequential
-divider for ``DIVR`` and the mean QP, whose quotients are short. Basic-unit
-decisions are a chain of four registered steps, and the snapshot side
+divider for ``DIVR`` and the mean QP, whose quotients are short. A
+basic-unit decision from a full result is a few 7-bit compares in one cycle,
+and from a partial one a chain of four registered steps. The snapshot side
 catches each snapshot in one cycle and takes the remaining macroblock count
 from it a cycle later, because the snapshot's macroblock count reaches it
 from the in-flight queue through the feedback unit. The in-flight queue is in
@@ -323,7 +358,8 @@ into the guard's divider, whose quotient is ready six cycles later and goes
 into the result. In the decision, the guard's projection uses a second EXP2
 and a 40-bit sum in the same steps as the tolerance projection, and the last
 step picks the guard QP, raises it to at least ``qc + 1`` and clips it in one
-cycle. Guard starts are counted down like ``bu_size`` boundaries, by a
+cycle. The four steps work both slots' EXP2 arguments and pick the decision's
+slot afterwards, so that the slot lookup does not sit ahead of EXP2. Guard starts are counted down like ``bu_size`` boundaries, by a
 second counter in the progress word. Decisions can run ahead of the QP beats
 only as far as the basic-unit queue (four entries) and the AQ unit's stages
 allow, so a guard decision works from a snapshot at most a few guard
