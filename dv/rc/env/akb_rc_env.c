@@ -854,6 +854,7 @@ static void restart_stream(rc_stream *st)
 
 #define MAX_ROLES 8
 #define MAX_GROUP_SLICES 16
+#define MAX_GROUP_ORDERS 4
 
 typedef struct {
     char name[32];
@@ -863,8 +864,9 @@ typedef struct {
 
 static rc_role roles[MAX_ROLES];
 static int role_count;
-static int group_roles[MAX_GROUP_SLICES];
-static int group_slices, group_repeat;
+static int group_roles[MAX_GROUP_ORDERS][MAX_GROUP_SLICES];
+static int group_slices[MAX_GROUP_ORDERS];
+static int group_orders, group_repeat;
 static long group_count, group_index;
 
 static int next_word(const char **p, char *out, int size)
@@ -882,20 +884,29 @@ static int next_word(const char **p, char *out, int size)
 /* With stream_order = groups, each group sends one request for every word
    of group, the next slice of the stream that plays the word's role. The
    streams of the roles (group.ROLE) take every combination in turn, the
-   first role changing slowest, each for group_repeat groups. */
+   first role changing slowest. Orders written one after the other and
+   split by | are sent in turn for every combination, each order for
+   group_repeat groups. */
 static int load_groups(void)
 {
     const char *order = case_value("stream_order");
     const char *list = case_value("group");
     char word[32], key[48];
     long combinations = 1;
-    role_count = group_slices = 0;
+    role_count = 0;
+    group_orders = 1;
+    group_slices[0] = 0;
     group_count = group_index = 0;
     if (!order || strcmp(order, "groups") != 0) return 0;
     while (list && next_word(&list, word, sizeof word)) {
-        int r = 0;
+        int r = 0, o = group_orders - 1;
+        if (strcmp(word, "|") == 0) {
+            if (group_slices[o] == 0 || group_orders == MAX_GROUP_ORDERS) return -1;
+            group_slices[group_orders++] = 0;
+            continue;
+        }
         while (r < role_count && strcmp(roles[r].name, word) != 0) r++;
-        if (group_slices == MAX_GROUP_SLICES || (r == role_count && r == MAX_ROLES)) return -1;
+        if (group_slices[o] == MAX_GROUP_SLICES || (r == role_count && r == MAX_ROLES)) return -1;
         if (r == role_count) {
             const char *ids;
             snprintf(roles[r].name, sizeof roles[r].name, "%s", word);
@@ -914,17 +925,17 @@ static int load_groups(void)
             combinations *= roles[r].count;
             role_count++;
         }
-        group_roles[group_slices++] = r;
+        group_roles[o][group_slices[o]++] = r;
     }
-    if (group_slices == 0) return -1;
+    if (group_slices[group_orders - 1] == 0) return -1;
     group_repeat = clampi(case_int("group_repeat", 1), 1, 1000000);
-    group_count = combinations * group_repeat;
+    group_count = combinations * group_orders * group_repeat;
     return 0;
 }
 
 static rc_stream *group_stream(int role)
 {
-    long combination = group_index / group_repeat;
+    long combination = group_index / group_repeat / group_orders;
     for (int r = role_count - 1; r > role; r--) combination /= roles[r].count;
     return &streams[roles[role].streams[combination % roles[role].count]];
 }
@@ -932,9 +943,10 @@ static rc_stream *group_stream(int role)
 /* With group_idle set, every group starts on an idle block */
 static void plan_group(void)
 {
+    int o = group_index / group_repeat % group_orders;
     if (case_int("group_idle", 0)) action_push(RC_ACT_WAIT, RC_WAIT_ALL, 0);
-    for (int k = 0; k < group_slices; k++) {
-        rc_stream *st = group_stream(group_roles[k]);
+    for (int k = 0; k < group_slices[o]; k++) {
+        rc_stream *st = group_stream(group_roles[o][k]);
         key_stream = st->id;
         if (!st->open) start_picture(st);
         push_slice_request(st);

@@ -143,6 +143,9 @@ package akb_rc_tb_pkg;
   // before the first QP beat of the slice before it.
   localparam int DecisionLead = 32;
 
+  // slices named before a later slice in its decision lines
+  localparam int SlicesNamed = 4;
+
   // unit-size classes of the short-tail table
   localparam int UnitClasses = 7;
   localparam string UnitClassNames[UnitClasses] = '{"1", "2", "3..7", "8", "16", "32", "other"};
@@ -537,7 +540,7 @@ package akb_rc_tb_pkg;
     rc_slice_seen slice_queue[$];
     rc_slice_seen current_slice;
     rc_slice_seen previous_slice;
-    rc_slice_seen earlier_slice;
+    rc_slice_seen slices_before[$];
     int current_unit_beats;
 
     // edges of the last handshake of each counted port and of the last
@@ -778,8 +781,9 @@ package akb_rc_tb_pkg;
       longint gap = vif.cycle - last_mbqp_cycle - 1;
       if (last_mbqp_tlast) begin
         current_slice.last_unit = current_unit_beats;
-        earlier_slice = previous_slice;
         previous_slice = current_slice;
+        slices_before.push_front(current_slice);
+        if (slices_before.size() > SlicesNamed) void'(slices_before.pop_back());
         current_slice = '{default: 0};
         if (slice_queue.size() != 0) current_slice = slice_queue.pop_front();
         current_slice.start = vif.cycle;
@@ -840,21 +844,21 @@ package akb_rc_tb_pkg;
     endfunction
 
     // The first unit of a later slice starts with a decision, whatever the
-    // slice before it was
+    // slice before it was. The text names the slices before it, newest
+    // first, back to the last one of its own stream.
     function void later_decision_gap(longint gap);
       string text = $sformatf(
-          "at cycle %0d, later slice of %s after %s, and before it %s",
+          "at cycle %0d (last beat before at cycle %0d), later slice of %s after",
           vif.cycle,
+          last_mbqp_cycle,
           slice_text(
               current_slice
-          ),
-          slice_text(
-              previous_slice
-          ),
-          slice_text(
-              earlier_slice
           )
       );
+      foreach (slices_before[i]) begin
+        text = {text, i == 0 ? " " : ", ", slice_text(slices_before[i])};
+        if (slices_before[i].stream == current_slice.stream) break;
+      end
       if (later_decision.samples == 0 || gap > later_decision.worst) later_decision_worst = text;
       later_decision.add(gap, vif.cycle);
       if (later_decision_counts.exists(gap)) later_decision_counts[gap]++;
