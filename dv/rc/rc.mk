@@ -75,6 +75,7 @@ $(call rc_add,short_unit_gap,rc_short_unit_gap,later_slice_gap,)
 $(call rc_add,short_unit_gap_cqp1,rc_short_unit_gap_cqp1,later_slice_gap,)
 $(call rc_add,short_unit_gap_cqp2,rc_short_unit_gap_cqp2,later_slice_gap,)
 $(call rc_add,head_decision,rc_head_decision,head_decision,)
+$(call rc_add,head_decision_evicted,rc_head_decision_evicted,head_decision,)
 
 # counters against their port events
 $(call rc_add,counter_timing,rc_counter_timing,counter_timing,)
