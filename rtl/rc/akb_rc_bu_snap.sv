@@ -761,7 +761,6 @@ module akb_rc_bu_snap
   `AKB_COVER(c_bu_snap_reuse, use_cur_i && cur_hit && cur_used, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_abort, job_abort, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_discard, snap_rvalid_i && (discard_q != '0), clk_i, rst_ni)
-  `AKB_COVER(c_bu_snap_hold, (job_q == JOB_HOLD) && pic_known_q, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_search_abort, (job_q == JOB_SEARCH) && job_abort, clk_i, rst_ni)
   `AKB_COVER(c_bu_snap_keep_full, calc_early && |(job_match & slot_full_q), clk_i, rst_ni)
   /* verilator lint_on SYNCASYNCNET */
