@@ -146,6 +146,8 @@ module akb_rc_bu
   logic snap_hit;
   logic snap_full;
   logic snap_guard;
+  logic guard_now;
+  logic signed [BuQpW-1:0] guard_now_qp;
   logic snap_cur_slot;
   logic next_full;
   logic snap_use;
@@ -516,6 +518,8 @@ module akb_rc_bu
       .cur_want_i     (cur_want),
       .cur_refresh_i  (cur_later),
       .cur_i          (cur_pic),
+      .cur_first_i    ((state_q != ST_IDLE) && slice_q.req.first_slice && !slice_q.error),
+      .cur_position_i (slice_q.plan.position),
       .next_want_i    (next_want),
       .next_known_i   (next_known),
       .next_i         (next_pic),
@@ -529,6 +533,8 @@ module akb_rc_bu
       .cur_hit_o      (snap_hit),
       .cur_full_o     (snap_full),
       .cur_guard_o    (snap_guard),
+      .guard_now_o    (guard_now),
+      .guard_now_qp_o (guard_now_qp),
       .cur_slot_o     (snap_cur_slot),
       .next_full_o    (next_full),
       .cur_snap_o     (snap_slot),
@@ -671,8 +677,8 @@ module akb_rc_bu
       snap_room_open_q <= snap_slot.room_open;
       snap_guard_qp_q  <= snap_slot.guard_qp;
       snap_guard_ok_q  <= snap_guard;
-    end else if (guard_wait && snap_guard) begin
-      snap_guard_qp_q <= snap_slot.guard_qp;
+    end else if (guard_wait && (snap_guard || guard_now)) begin
+      snap_guard_qp_q <= snap_guard ? snap_slot.guard_qp : guard_now_qp;
       snap_guard_ok_q <= 1'b1;
     end
     if (state_q == ST_DECIDE) begin

@@ -17,6 +17,8 @@ module akb_rc_bu_snap
     input logic                  cur_want_i,
     input logic                  cur_refresh_i,
     input rc_bu_pic_t            cur_i,
+    input logic                  cur_first_i,
+    input logic       [PosW-1:0] cur_position_i,
     input logic                  next_want_i,
     input logic                  next_known_i,
     input rc_bu_pic_t            next_i,
@@ -32,6 +34,8 @@ module akb_rc_bu_snap
     output logic                      cur_hit_o,
     output logic                      cur_full_o,
     output logic                      cur_guard_o,
+    output logic                      guard_now_o,
+    output logic signed [  BuQpW-1:0] guard_now_qp_o,
     output logic                      cur_slot_o,
     output logic                      next_full_o,
     output rc_bu_snap_t               cur_snap_o,
@@ -116,6 +120,7 @@ module akb_rc_bu_snap
   logic write_partial;
   logic write_full;
   logic write_guard;
+  logic forsake;
   logic rate_mode;
   rc_bu_pic_t job_pic;
 
@@ -263,7 +268,7 @@ module akb_rc_bu_snap
   assign pick_next = !cur_need && start_next;
   assign job_start = (job_q == JOB_IDLE) && (start_cur || start_next);
   assign job_pic = pick_next ? next_i : cur_i;
-  assign job_planned = pick_next && next_first_i;
+  assign job_planned = pick_next ? next_first_i : (cur_need && cur_first_i);
 
   assign rate_mode = (pic_q.mode == MODE_CBR) || (pic_q.mode == MODE_VBR);
   assign calc_early = (job_q == JOB_CALC) && (step_q == 2'(LastCalc)) && rate_mode;
@@ -274,14 +279,13 @@ module akb_rc_bu_snap
   // Work that no decision waits for gives way. A job is dropped when its
   // picture is no longer wanted, or when its picture has a result while
   // another wanted picture lacks the one it needs. A snapshot already taken
-  // by the feedback unit still comes back and is thrown away, so the next
-  // job's request need not wait for it.
+  // by the feedback unit still comes back and is thrown away.
   assign job_for_cur = (pic_q.stream == cur_i.stream) && (pic_q.pic_seq == cur_i.pic_seq);
   assign job_for_next = (pic_q.stream == next_i.stream) && (pic_q.pic_seq == next_i.pic_seq);
   assign job_wanted = (cur_want_i && job_for_cur) || (next_want_i && job_for_next);
   assign other_miss = (cur_need && !job_for_cur) || (next_need && !job_for_next);
   assign abort_point = (job_q == JOB_HOLD) || (job_q == JOB_CALC) ||
-      ((job_q == JOB_SEARCH) && !guard_pending_q) ||
+      ((job_q == JOB_SEARCH) && (!guard_pending_q || !(cur_want_i && job_for_cur))) ||
       ((job_q == JOB_SNAP) && !snap_answer && (snap_wait_q || snap_take));
   assign job_abort = abort_point && (!job_wanted || (|job_match && other_miss));
 
@@ -301,7 +305,8 @@ module akb_rc_bu_snap
       partial_q       <= 1'b0;
     end else begin
       // Once the partial result is out, the job runs on until the guard QP
-      // is in its slot, because a decision may be waiting for it.
+      // is in its slot while a decision of its picture may wait for it. A
+      // job dropped before that takes its partial result with it.
       if (job_start) begin
         partial_q <= 1'b0;
       end else if (calc_early) begin
@@ -420,18 +425,19 @@ module akb_rc_bu_snap
   // The feedback unit answers one snapshot at a time, so a new request waits
   // for the answers of dropped jobs.
   assign snap_valid_o = snap_pending_q && (discard_q == '0);
-  assign snap_take    = snap_valid_o && snap_ready_i;
-  assign snap_req_o   = '{stream: pic_q.stream, pic_seq: pic_q.pic_seq};
+  assign snap_take = snap_valid_o && snap_ready_i;
+  assign snap_req_o = '{stream: pic_q.stream, pic_seq: pic_q.pic_seq};
 
   // The answer may come in the cycle the request is taken.
-  assign snap_answer  = snap_rvalid_i && (discard_q == '0) && (snap_wait_q || snap_take);
+  assign snap_answer = snap_rvalid_i && (discard_q == '0) && (snap_wait_q || snap_take);
 
-  // A picture whose first slice has not yet issued has no record back, so
-  // its first snapshot is the empty one at the plan's position.
+  // A picture had no record back at its plan's position, so a picture still
+  // in its first slice takes the empty snapshot there as its first result,
+  // without a request.
   always_ff @(posedge clk_i) begin
     if (job_start && job_planned) begin
       snap_bits_q <= '0;
-      snap_pos_q  <= next_position_i;
+      snap_pos_q  <= pick_next ? next_position_i : cur_position_i;
       snap_mbs_q  <= '0;
     end else if (snap_answer) begin
       snap_bits_q <= snap_i.bits;
@@ -687,6 +693,11 @@ module akb_rc_bu_snap
       (pic_q.pic_seq != drop_keep_i);
   assign write_partial = calc_early && rate_mode && !job_abort && !cancel_q && !job_drop &&
       !(|(job_match & slot_full_q));
+  // The guard QP also goes straight to a decision that waits for it.
+  assign guard_now_o = write_guard && job_for_cur;
+  assign guard_now_qp_o = result.guard_qp;
+
+  assign forsake = job_abort && (job_q == JOB_SEARCH) && guard_pending_q && partial_q;
   assign write_guard = (job_q == JOB_SEARCH) && guard_pending_q && !div_busy && partial_q &&
       !cancel_q && !job_drop;
   assign write_full = (calc_done || search_done) && !job_abort && !cancel_q && !job_drop;
@@ -713,7 +724,7 @@ module akb_rc_bu_snap
       if (use_next_i && next_hit) begin
         slot_used_q[next_slot] <= 1'b1;
       end
-      slot_valid_q <= slot_valid_q & ~dropped;
+      slot_valid_q <= slot_valid_q & ~dropped & ~(forsake ? job_match : '0);
       if (write_partial || write_full) begin
         slot_valid_q[dest] <= 1'b1;
         slot_used_q[dest]  <= 1'b0;
