@@ -88,10 +88,20 @@ module akb_rc_fb
     return sum[MbW] ? '1 : sum[MbW-1:0];
   endfunction
 
+  // The upper half is added for both carries, so the saturation select does
+  // not wait for the whole carry chain.
   function automatic logic [BitsW-1:0] add_sat(logic [BitsW-1:0] a, logic [BitsW-1:0] b);
-    logic [BitsW:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[BitsW] ? '1 : sum[BitsW-1:0];
+    localparam int unsigned HalfW = BitsW / 2;
+    logic [HalfW:0] low;
+    logic [HalfW:0] high;
+    logic [HalfW:0] high_carry;
+    low = {1'b0, a[HalfW-1:0]} + {1'b0, b[HalfW-1:0]};
+    high = {1'b0, a[BitsW-1:HalfW]} + {1'b0, b[BitsW-1:HalfW]};
+    high_carry = {1'b0, a[BitsW-1:HalfW]} + {1'b0, b[BitsW-1:HalfW]} + (HalfW + 1)'(1);
+    if (low[HalfW] ? high_carry[HalfW] : high[HalfW]) begin
+      return '1;
+    end
+    return {low[HalfW] ? high_carry[HalfW-1:0] : high[HalfW-1:0], low[HalfW-1:0]};
   endfunction
 
   logic run_q;
