@@ -68,6 +68,7 @@ $(call rc_add,first_cycle,rc_mix,first_cycle,+GAP_PCT=0 +BP_PCT=0)
 # measured port targets, with no input gap and no backpressure
 $(call rc_add,target_flow,rc_target_flow,targets,)
 $(call rc_add,target_latency,rc_target_latency,targets,)
+$(call rc_add,guard_latency,rc_guard_latency,targets,)
 $(call rc_add,target_unit_end,rc_target_unit_end,targets,)
 $(call rc_add,slice_end,rc_slice_end,slice_end,)
 $(call rc_add,later_slice_gap,rc_later_slice_gap,later_slice_gap,)
