@@ -413,6 +413,39 @@ were worked through in the same way before the change went in.
        it waits at the head of the slice queue. Later slices after last units
        of one and two macroblocks leave no gap in units of 8 and more.
      - ``rc/later_slice_gap`` (the case itself), ``rc/target_unit_end``
+   * - RL11
+     - One CBR stream in units of 4 and two pictures of 130 macroblocks, each
+       in two slices of 65, with every request and activity beat offered from
+       the first cycle: the later slice's first QP beat left six cycles after
+       the one-macroblock last unit of the slice before, two cycles in CQP
+       with units of 1 and 2. A unit's decision still started only after the
+       unit before it entered the basic-unit queue, so units under six
+       macroblocks (two in CQP) never built a lead. A later slice of another
+       stream that reached the head of the slice queue as the slice before it
+       ended started its snapshot work only after its progress read, and its
+       first QP beat came 17 idle cycles after the beat before it.
+     - medium
+     - The snapshot side searches each result for the QPs at which the
+       tolerance steps and the guard act, and a unit whose picture has such a
+       full result is decided in the cycle the unit before it leaves, in
+       every mode. A later slice's snapshot work starts when it reaches the
+       head, a result can be used before its guard QP is ready, and a new
+       result replaces the less recently used of two slots that neither the
+       current nor the head slice needs.
+     - ``rc/short_unit_gap``, ``rc/short_unit_gap_cqp1``,
+       ``rc/short_unit_gap_cqp2``, ``rc/target_unit_end`` (units of 1 to 7
+       now judged), ``rc/head_decision``, ``rc/head_decision_evicted``
+   * - RL12
+     - ``make synth-rc`` gave -99.1 ps by ideal clock, from the context
+       engine's picture type through the selected model word into the
+       completion's NM difference, and -32.3 ps from the basic-unit slot
+       lookup into the guard's EXP2.
+     - low
+     - The completion and the plan register the selected type's NM, its
+       ratio and the CPB refill a step before the wide adds that use them,
+       and the basic-unit decision works both slots' EXP2 arguments before it
+       picks one. Every cycle of the engine is unchanged.
+     - ``make synth-rc``, ``rc/mix`` (the engine's summaries are unchanged)
 
 CPB protection
 ~~~~~~~~~~~~~~
