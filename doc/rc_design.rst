@@ -234,8 +234,10 @@ after the logs and the guard rate, which is also when the search starts,
 and a decision on a partial result runs the four registered steps: the
 slope, both EXP2 projections, the guard compare, LOG2 of the projection, the
 tolerance steps and the clip. The guard QP comes six cycles later from the
-divider, and the last step waits for it only when the guard acts. A job
-cannot be dropped while that guard QP is due. A partial result never
+divider and goes straight to a decision that waits for it, and the last step
+waits only when the guard acts. While the guard QP is due, a job is dropped
+only when no decision of its picture is coming, and then its partial result
+goes with it, because nothing would complete it. A partial result never
 replaces a full one of its picture, so decisions keep the short path while a
 newer snapshot is searched, and the full result replaces the older one when
 its search ends. The search ends 22 cycles after it starts (25 with a range
@@ -272,17 +274,19 @@ third comes between them.
 
 A later slice of another stream names its picture itself, so its snapshot
 work can start as soon as it reaches the head, before its progress word is
-read. The work then waits after the answer until the read has given it the
-picture's constants. A later slice that reaches the head as the slice before
-it ends, and whose picture lost its result, therefore has its first
-decision about 14 cycles after the take, and one whose picture kept a result
-has it at once or after the four steps.
+read. The work would then wait after the answer until the read has given it
+the picture's constants, but the read always comes first. A later slice that
+reaches the head as the slice before it ends, and whose picture lost its
+result, waits for that work and the four steps after its take. One whose
+picture kept a full result is decided as it is taken.
 
 A first slice's picture has had no QP issued, so no record of it can have
 come back. Its first result is worked out from the empty snapshot at the
 plan's position, without a request to the feedback unit, and is partial four
 cycles after its work starts, which is the cycle the slice reaches the head
-when the snapshot side is free. When a first slice of a stream is taken,
+when the snapshot side is free. A picture still in its first slice that has
+no result when a decision comes due, because other work held the snapshot
+side while the slice waited at the head, takes the same empty snapshot. When a first slice of a stream is taken,
 results and work of that stream's older pictures are dropped, because the
 two-bit picture number comes round again after four pictures.
 
