@@ -208,7 +208,6 @@ module akb_rc_bu
   logic decided;
   logic guard_wait;
   logic held;
-  logic signed [StepQpW-1:0] guard_floor;
   logic signed [StepQpW-1:0] guard_q;
   logic guard_unmet;
   rc_err_event_t err_q;
@@ -576,22 +575,37 @@ module akb_rc_bu
   assign load_guard_start = load_rate && !load_take && !at_boundary(load_prog);
   assign fast_load = load_ready && ((push && !unit_last) || load_take);
 
+  // The snapshot side solved for the guard QP, so a decision only raises it
+  // to at least qc + 1.
+  function automatic logic signed [StepQpW-1:0] guard_of(
+      logic room_open, logic signed [StepQpW-1:0] solved, qp_t qc);
+    logic signed [StepQpW-1:0] floor_qp;
+    floor_qp = StepQpW'(qc) + StepQpW'(1);
+    if (!room_open) begin
+      return StepQpW'(51);
+    end else if (solved < floor_qp) begin
+      return floor_qp;
+    end
+    return solved;
+  endfunction
+
+  function automatic qp_t clip_of(logic signed [StepQpW-1:0] q, qp_t lo, qp_t hi);
+    if (q < StepQpW'(lo)) begin
+      return lo;
+    end else if (q > StepQpW'(hi)) begin
+      return hi;
+    end
+    return QpW'(q);
+  endfunction
+
   // decision from a full result
   always_comb begin
     logic signed [StepQpW-1:0] qc;
-    logic signed [StepQpW-1:0] floor_qp;
     logic signed [StepQpW-1:0] guard_qp;
     logic signed [StepQpW-1:0] pick;
     qc = StepQpW'(load_prog.qp_cur);
-    floor_qp = qc + StepQpW'(1);
-    if (!load_snap.room_open) begin
-      guard_qp = StepQpW'(51);
-    end else if (load_snap.guard_qp < floor_qp) begin
-      guard_qp = floor_qp;
-    end else begin
-      guard_qp = load_snap.guard_qp;
-    end
-    fast_over  = load_rate && (load_prog.qp_cur < load_snap.guard_below);
+    guard_qp = guard_of(load_snap.room_open, load_snap.guard_qp, load_prog.qp_cur);
+    fast_over = load_rate && (load_prog.qp_cur < load_snap.guard_below);
     fast_unmet = !load_snap.room_open || (guard_qp > StepQpW'(load_prog.qp_hi));
 
     if (!load_rate || (!fast_over && load_guard_start)) begin
@@ -605,14 +619,7 @@ module akb_rc_bu
     end else begin
       pick = qc;
     end
-
-    if (pick < StepQpW'(load_prog.qp_lo)) begin
-      fast_qp = load_prog.qp_lo;
-    end else if (pick > StepQpW'(load_prog.qp_hi)) begin
-      fast_qp = load_prog.qp_hi;
-    end else begin
-      fast_qp = QpW'(pick);
-    end
+    fast_qp = clip_of(pick, load_prog.qp_lo, load_prog.qp_hi);
   end
 
   // decision steps
@@ -717,32 +724,11 @@ module akb_rc_bu
   end
 
   // CPB guard QP
-  // The snapshot side solved for the guard QP, so the last step only raises
-  // it to at least qc + 1.
-  assign guard_floor = StepQpW'(prog_q.qp_cur) + StepQpW'(1);
-
-  always_comb begin
-    if (!snap_room_open_q) begin
-      guard_q = StepQpW'(51);
-    end else if (snap_guard_qp_q < guard_floor) begin
-      guard_q = guard_floor;
-    end else begin
-      guard_q = snap_guard_qp_q;
-    end
-  end
+  assign guard_q = guard_of(snap_room_open_q, snap_guard_qp_q, prog_q.qp_cur);
   assign guard_unmet = !snap_room_open_q || (guard_q > StepQpW'(prog_q.qp_hi));
 
   assign q_pick = over_q ? guard_q : q_next;
-
-  always_comb begin
-    if (q_pick < StepQpW'(prog_q.qp_lo)) begin
-      q_clip = prog_q.qp_lo;
-    end else if (q_pick > StepQpW'(prog_q.qp_hi)) begin
-      q_clip = prog_q.qp_hi;
-    end else begin
-      q_clip = QpW'(q_pick);
-    end
-  end
+  assign q_clip = clip_of(q_pick, prog_q.qp_lo, prog_q.qp_hi);
 
   // unmet guard error
   always_ff @(posedge clk_i or negedge rst_ni) begin
