@@ -207,6 +207,8 @@ module akb_rc_bu
   logic rate_mode;
   logic decided;
   logic guard_wait;
+  logic guard_ready;
+  logic signed [StepQpW-1:0] guard_in;
   logic held;
   logic signed [StepQpW-1:0] guard_q;
   logic guard_unmet;
@@ -630,7 +632,8 @@ module akb_rc_bu
   // for only when the guard acts.
   assign rate_mode = (prog_q.mode == MODE_CBR) || (prog_q.mode == MODE_VBR);
   assign held = snap_use && !rate_mode;
-  assign guard_wait = (state_q == ST_DECIDE) && (step_q == 2'(LastStep)) && over_q && !snap_guard_ok_q;
+  assign guard_ready = snap_guard_ok_q || guard_now || snap_guard;
+  assign guard_wait = (state_q == ST_DECIDE) && (step_q == 2'(LastStep)) && over_q && !guard_ready;
   assign decided = (state_q == ST_DECIDE) && (step_q == 2'(LastStep)) && !guard_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -684,9 +687,6 @@ module akb_rc_bu
       snap_room_open_q <= snap_slot.room_open;
       snap_guard_qp_q  <= snap_slot.guard_qp;
       snap_guard_ok_q  <= snap_guard;
-    end else if (guard_wait && (snap_guard || guard_now)) begin
-      snap_guard_qp_q <= snap_guard ? snap_slot.guard_qp : guard_now_qp;
-      snap_guard_ok_q <= 1'b1;
     end
     if (state_q == ST_DECIDE) begin
       unique case (step_q)
@@ -724,7 +724,19 @@ module akb_rc_bu
   end
 
   // CPB guard QP
-  assign guard_q = guard_of(snap_room_open_q, snap_guard_qp_q, prog_q.qp_cur);
+  // A guard QP that was not in the result at the second step is taken as it
+  // reaches the slot, or from the snapshot side in the cycle it comes.
+  always_comb begin
+    if (snap_guard_ok_q) begin
+      guard_in = snap_guard_qp_q;
+    end else if (guard_now) begin
+      guard_in = guard_now_qp;
+    end else begin
+      guard_in = snap_slot.guard_qp;
+    end
+  end
+
+  assign guard_q = guard_of(snap_room_open_q, guard_in, prog_q.qp_cur);
   assign guard_unmet = !snap_room_open_q || (guard_q > StepQpW'(prog_q.qp_hi));
 
   assign q_pick = over_q ? guard_q : q_next;
