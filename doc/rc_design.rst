@@ -234,8 +234,8 @@ after the logs and the guard rate, which is also when the search starts,
 and a decision on a partial result runs the four registered steps: the
 slope, both EXP2 projections, the guard compare, LOG2 of the projection, the
 tolerance steps and the clip. The guard QP comes six cycles later from the
-divider and goes straight to a decision that waits for it, and the last step
-waits only when the guard acts. While the guard QP is due, a job is dropped
+divider, and the last step waits for it only when the guard acts and then
+decides in the cycle it comes. While the guard QP is due, a job is dropped
 only when no decision of its picture is coming, and then its partial result
 goes with it, because nothing would complete it. A partial result never
 replaces a full one of its picture, so decisions keep the short path while a
