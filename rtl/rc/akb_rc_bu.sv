@@ -148,12 +148,20 @@ module akb_rc_bu
   logic snap_guard;
   logic guard_now;
   logic signed [BuQpW-1:0] guard_now_qp;
-  logic snap_cur_slot;
+  logic cur_write;
+  logic cur_write_full;
+  // A result as it is written; its thresholds serve only the short path.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rc_bu_snap_t cur_result;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic capture;
+  logic cap_q;
   logic next_full;
   logic snap_use;
   rc_bu_snap_t snap_slot;
   rc_bu_snap_t next_slot;
-  rc_bu_snap_t [BuSlots-1:0] snap_slots;
+  logic signed [BuLogW-1:0] snap_base_q;
+  logic signed [BuGuardW-1:0] snap_lg0_q;
   logic [PosW-1:0] snap_pos_q;
   logic [BitsW-1:0] snap_bits_q;
   logic snap_room_open_q;
@@ -183,8 +191,6 @@ module akb_rc_bu
   logic [1:0] step_q;
   logic signed [BuDeltaW-1:0] delta_q;
   logic signed [WideLogW-1:0] slope_q;
-  log_t slot_ls[BuSlots];
-  log_t slot_lgs[BuSlots];
   log_t ls;
   log_t lgs_clamped;
   logic [31:0] exp_value;
@@ -510,43 +516,48 @@ module akb_rc_bu
     next_pic = pic_of(slice_i.req.first_slice ? plan_prog : next_prog, slice_i.req.stream);
     next_pic.pic_seq = slice_i.pic_seq;
   end
-  assign snap_use = snap_hit && (((state_q == ST_START) && !rate_mode) ||
-                                 ((state_q == ST_DECIDE) && (step_q == 2'(SnapStep))));
+  // A decision catches its picture's result, from the slot or as it is
+  // written, before the step that uses it, so that no slot lookup sits
+  // ahead of EXP2.
+  assign capture = rate_mode && ((state_q == ST_START) || (state_q == ST_DECIDE)) && !cap_q &&
+      (cur_write || snap_hit);
+  assign snap_use = (snap_hit && (state_q == ST_START) && !rate_mode) || capture;
 
   akb_rc_bu_snap u_snap (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cur_want_i     (cur_want),
-      .cur_refresh_i  (cur_later),
-      .cur_i          (cur_pic),
-      .cur_first_i    ((state_q != ST_IDLE) && slice_q.req.first_slice && !slice_q.error),
-      .cur_position_i (slice_q.plan.position),
-      .next_want_i    (next_want),
-      .next_known_i   (next_known),
-      .next_i         (next_pic),
-      .next_first_i   (slice_i.req.first_slice),
-      .next_position_i(slice_i.plan.position),
-      .drop_i         (take && slice_i.req.first_slice),
-      .drop_stream_i  (slice_i.req.stream),
-      .drop_keep_i    (slice_i.pic_seq),
-      .use_cur_i      (snap_use || (fast_load && !load_read)),
-      .use_next_i     (fast_load && load_read),
-      .cur_hit_o      (snap_hit),
-      .cur_full_o     (snap_full),
-      .cur_guard_o    (snap_guard),
-      .guard_now_o    (guard_now),
-      .guard_now_qp_o (guard_now_qp),
-      .cur_slot_o     (snap_cur_slot),
-      .next_full_o    (next_full),
-      .cur_snap_o     (snap_slot),
-      .next_snap_o    (next_slot),
-      .slots_o        (snap_slots),
-      .snap_valid_o   (snap_valid_o),
-      .snap_ready_i   (snap_ready_i),
-      .snap_req_o     (snap_req_o),
-      .snap_rvalid_i  (snap_rvalid_i),
-      .snap_i         (snap_i),
-      .idle_o         (idle_snap)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cur_want_i      (cur_want),
+      .cur_refresh_i   (cur_later),
+      .cur_i           (cur_pic),
+      .cur_first_i     ((state_q != ST_IDLE) && slice_q.req.first_slice && !slice_q.error),
+      .cur_position_i  (slice_q.plan.position),
+      .next_want_i     (next_want),
+      .next_known_i    (next_known),
+      .next_i          (next_pic),
+      .next_first_i    (slice_i.req.first_slice),
+      .next_position_i (slice_i.plan.position),
+      .drop_i          (take && slice_i.req.first_slice),
+      .drop_stream_i   (slice_i.req.stream),
+      .drop_keep_i     (slice_i.pic_seq),
+      .use_cur_i       (snap_use || (fast_load && !load_read)),
+      .use_next_i      (fast_load && load_read),
+      .cur_hit_o       (snap_hit),
+      .cur_full_o      (snap_full),
+      .cur_guard_o     (snap_guard),
+      .guard_now_o     (guard_now),
+      .guard_now_qp_o  (guard_now_qp),
+      .cur_write_o     (cur_write),
+      .cur_write_full_o(cur_write_full),
+      .result_o        (cur_result),
+      .next_full_o     (next_full),
+      .cur_snap_o      (snap_slot),
+      .next_snap_o     (next_slot),
+      .snap_valid_o    (snap_valid_o),
+      .snap_ready_i    (snap_ready_i),
+      .snap_req_o      (snap_req_o),
+      .snap_rvalid_i   (snap_rvalid_i),
+      .snap_i          (snap_i),
+      .idle_o          (idle_snap)
   );
 
   // next unit
@@ -641,8 +652,18 @@ module akb_rc_bu
       step_q <= '0;
     end else if (state_q == ST_START) begin
       step_q <= '0;
-    end else if ((state_q == ST_DECIDE) && (step_q != 2'(SnapStep) || snap_hit) && !guard_wait) begin
+    end else if ((state_q == ST_DECIDE) && (step_q != 2'(SnapStep) || cap_q) && !guard_wait) begin
       step_q <= step_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_q <= 1'b0;
+    end else if ((state_q == ST_PUSH) || (state_q == ST_IDLE)) begin
+      cap_q <= 1'b0;
+    end else if (capture) begin
+      cap_q <= 1'b1;
     end
   end
 
@@ -663,17 +684,8 @@ module akb_rc_bu
       .log_o(lp)
   );
 
-  // Both slots are worked before the picture's one is picked, so that the
-  // slot lookup runs beside the subtraction rather than ahead of EXP2.
-  always_comb begin
-    for (int unsigned i = 0; i < BuSlots; i++) begin
-      slot_ls[i]  = LogW'(snap_slots[i].base - slope_q);
-      slot_lgs[i] = bu_guard_log(snap_slots[i].lg0, slope_q);
-    end
-  end
-
-  assign ls = slot_ls[snap_cur_slot];
-  assign lgs_clamped = slot_lgs[snap_cur_slot];
+  assign ls = LogW'(snap_base_q - slope_q);
+  assign lgs_clamped = bu_guard_log(snap_lg0_q, slope_q);
 
   assign gproj = ProjW'(snap_bits_q) + ProjW'(guard_exp_q);
 
@@ -681,12 +693,14 @@ module akb_rc_bu
     if (state_q == ST_START) begin
       delta_q <= bu_delta(prog_q.qp_cur, prog_q.qp_base);
     end
-    if (snap_use) begin
-      snap_pos_q       <= snap_slot.position;
-      snap_bits_q      <= snap_slot.bits;
-      snap_room_open_q <= snap_slot.room_open;
-      snap_guard_qp_q  <= snap_slot.guard_qp;
-      snap_guard_ok_q  <= snap_guard;
+    if (capture) begin
+      snap_base_q      <= cur_write ? cur_result.base : snap_slot.base;
+      snap_lg0_q       <= cur_write ? cur_result.lg0 : snap_slot.lg0;
+      snap_pos_q       <= cur_write ? cur_result.position : snap_slot.position;
+      snap_bits_q      <= cur_write ? cur_result.bits : snap_slot.bits;
+      snap_room_open_q <= cur_write ? cur_result.room_open : snap_slot.room_open;
+      snap_guard_qp_q  <= cur_write ? cur_result.guard_qp : snap_slot.guard_qp;
+      snap_guard_ok_q  <= cur_write ? cur_write_full : snap_guard;
     end
     if (state_q == ST_DECIDE) begin
       unique case (step_q)
@@ -879,8 +893,8 @@ module akb_rc_bu
   `AKB_COVER(c_bu_guard_unmet, guarded && guard_unmet, clk_i, rst_ni)
   `AKB_COVER(c_bu_guard_start, decided && unit_guard_start_q, clk_i, rst_ni)
   `AKB_COVER(c_bu_held, held, clk_i, rst_ni)
-  `AKB_COVER(c_bu_snap_wait, (state_q == ST_DECIDE) && (step_q == 2'(SnapStep)) && !snap_hit,
-             clk_i, rst_ni)
+  `AKB_COVER(c_bu_snap_wait, (state_q == ST_DECIDE) && (step_q == 2'(SnapStep)) && !cap_q, clk_i,
+             rst_ni)
   `AKB_COVER(c_bu_guard_wait, guard_wait, clk_i, rst_ni)
 
   // slices that follow without a bubble

@@ -29,18 +29,19 @@ module akb_rc_bu_snap
     input stream_t  drop_stream_i,
     input pic_seq_t drop_keep_i,
 
-    input  logic                      use_cur_i,
-    input  logic                      use_next_i,
-    output logic                      cur_hit_o,
-    output logic                      cur_full_o,
-    output logic                      cur_guard_o,
-    output logic                      guard_now_o,
-    output logic signed [  BuQpW-1:0] guard_now_qp_o,
-    output logic                      cur_slot_o,
-    output logic                      next_full_o,
-    output rc_bu_snap_t               cur_snap_o,
-    output rc_bu_snap_t               next_snap_o,
-    output rc_bu_snap_t [BuSlots-1:0] slots_o,
+    input  logic                    use_cur_i,
+    input  logic                    use_next_i,
+    output logic                    cur_hit_o,
+    output logic                    cur_full_o,
+    output logic                    cur_guard_o,
+    output logic                    guard_now_o,
+    output logic signed [BuQpW-1:0] guard_now_qp_o,
+    output logic                    next_full_o,
+    output rc_bu_snap_t             cur_snap_o,
+    output rc_bu_snap_t             next_snap_o,
+    output logic                    cur_write_o,
+    output logic                    cur_write_full_o,
+    output rc_bu_snap_t             result_o,
 
     output logic         snap_valid_o,
     input  logic         snap_ready_i,
@@ -58,6 +59,7 @@ module akb_rc_bu_snap
   localparam int unsigned LastCalc = 3;
   localparam int unsigned InvW = 41;
   localparam int unsigned ThrW = InvW + 2;
+  localparam int unsigned BoundW = 33;
   localparam int unsigned Searches = 3;
   localparam int unsigned CountW = 7;
 
@@ -171,8 +173,8 @@ module akb_rc_bu_snap
   logic [1:0] edge_lo_q;
   logic [InvW-1:0] least_hi_q;
   logic [InvW-1:0] least_lo_q;
-  logic signed [ThrW-1:0] up_limit_q;
-  logic signed [ThrW-1:0] down_limit_q;
+  logic [BoundW-1:0] bound_q[Searches];
+  logic [BoundW-1:0] p3_bound_q;
   logic [CountW-1:0] range;
   logic [CountW-1:0] range_q;
   logic issuing_q;
@@ -217,7 +219,6 @@ module akb_rc_bu_snap
       job_match[i] = slot_valid_q[i] && (slot_stream_q[i] == pic_q.stream) &&
           (slot_seq_q[i] == pic_q.pic_seq);
       dropped[i] = drop_i && (slot_stream_q[i] == drop_stream_i) && (slot_seq_q[i] != drop_keep_i);
-      slots_o[i] = slot_data_q[i];
     end
   end
 
@@ -232,7 +233,6 @@ module akb_rc_bu_snap
   assign cur_hit_o = cur_hit;
   assign cur_full_o = cur_full;
   assign cur_guard_o = |(cur_match & slot_guard_q);
-  assign cur_slot_o = cur_slot;
   assign next_full_o = next_full;
   assign cur_snap_o = slot_data_q[cur_slot];
   assign next_snap_o = slot_data_q[next_slot];
@@ -401,14 +401,14 @@ module akb_rc_bu_snap
       // it reaches the head, and its constants once its progress is read.
       if (job_start) begin
         pic_known_q <= !pick_next || next_known_i;
-      end else if ((job_q != JOB_IDLE) && next_known_i && job_for_next) begin
+      end else if ((job_q != JOB_IDLE) && next_want_i && next_known_i && job_for_next) begin
         pic_known_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (job_start || ((job_q != JOB_IDLE) && !pic_known_q && next_known_i && job_for_next)) begin
+    if (job_start || ((job_q != JOB_IDLE) && !pic_known_q && next_want_i && next_known_i && job_for_next)) begin
       pic_q <= job_start ? job_pic : next_i;
     end
   end
@@ -592,14 +592,26 @@ module akb_rc_bu_snap
   // end, at which the tolerance steps up, does not step down and the guard
   // acts. Each count holds while the QP rises, because the projections only
   // fall with it. A probe takes three registered stages, so the searches
-  // share one pipeline and each round takes four cycles.
+  // share one pipeline and each round takes three cycles.
   assign range = CountW'(pic_q.qp_hi - pic_q.qp_lo) + CountW'(1);
+
+  // Each compare is brought to a 32-bit EXP2 reaching a 33-bit bound, zero
+  // for one that always holds and 2^32 for one that never does.
+  function automatic logic [BoundW-1:0] bound_of(logic signed [ThrW-1:0] least);
+    if (least <= 0) begin
+      return '0;
+    end else if (least >= (ThrW'(1) <<< 32)) begin
+      return BoundW'(1) << 32;
+    end
+    return BoundW'(least);
+  endfunction
 
   always_ff @(posedge clk_i) begin
     if (calc_early) begin
-      up_limit_q   <= $signed({2'b00, least_hi_q}) - $signed(ThrW'({1'b0, snap_bits_q}));
-      down_limit_q <= $signed({2'b00, least_lo_q}) - $signed(ThrW'({1'b0, snap_bits_q}));
-      range_q      <= range;
+      bound_q[0] <= bound_of($signed({2'b00, least_hi_q}) - $signed(ThrW'({1'b0, snap_bits_q})));
+      bound_q[1] <= bound_of($signed({2'b00, least_lo_q}) - $signed(ThrW'({1'b0, snap_bits_q})));
+      bound_q[2] <= bound_of(ThrW'(room_q) + ThrW'(1));
+      range_q    <= range;
     end
   end
 
@@ -652,15 +664,10 @@ module akb_rc_bu_snap
     p3_in_q    <= p2_in_q;
     p3_exp_q   <= probe_exp;
     p3_gexp_q  <= probe_gexp;
+    p3_bound_q <= bound_q[p2_sel_q];
   end
 
-  always_comb begin
-    unique case (p3_sel_q)
-      2'd0: probe_true = $signed(ThrW'({1'b0, p3_exp_q})) >= up_limit_q;
-      2'd1: probe_true = $signed(ThrW'({1'b0, p3_exp_q})) >= down_limit_q;
-      default: probe_true = $signed((CpbW + 1)'({1'b0, p3_gexp_q})) > room_q;
-    endcase
-  end
+  assign probe_true = {1'b0, (p3_sel_q == 2'd2) ? p3_gexp_q : p3_exp_q} >= p3_bound_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < Searches; i++) begin
@@ -693,7 +700,12 @@ module akb_rc_bu_snap
       (pic_q.pic_seq != drop_keep_i);
   assign write_partial = calc_early && rate_mode && !job_abort && !cancel_q && !job_drop &&
       !(|(job_match & slot_full_q));
-  // The guard QP also goes straight to a decision that waits for it.
+  // A result of the picture being split, and its guard QP, also go straight
+  // to a decision that waits for them.
+  assign cur_write_o = (write_partial || write_full) && job_for_cur;
+  assign cur_write_full_o = write_full;
+  assign result_o = result;
+
   assign guard_now_o = write_guard && job_for_cur;
   assign guard_now_qp_o = result.guard_qp;
 
@@ -727,7 +739,7 @@ module akb_rc_bu_snap
       slot_valid_q <= slot_valid_q & ~dropped & ~(forsake ? job_match : '0);
       if (write_partial || write_full) begin
         slot_valid_q[dest] <= 1'b1;
-        slot_used_q[dest]  <= 1'b0;
+        slot_used_q[dest]  <= use_cur_i && job_for_cur;
         slot_full_q[dest]  <= write_full;
         slot_guard_q[dest] <= write_full;
       end

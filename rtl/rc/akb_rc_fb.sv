@@ -333,23 +333,49 @@ module akb_rc_fb
   assign slice_aborted = d_slice.aborted || d_slice.rejected;
   assign mb_count_bad = (d_slice.mbs != head.slice_mbs);
 
+  // The sums are formed from the table word and from the cache beside each
+  // other and picked afterwards, so that the head's stream compare does not
+  // sit ahead of the adders.
   always_comb begin
+    // only the three sums of these are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    pic_sums_t from_table;
+    pic_sums_t from_cache;
+    /* verilator lint_on UNUSEDSIGNAL */
     base = '0;
     if (need_base) begin
       base = load_hit ? table_rdata : cache_q;
     end
+
+    from_table = table_rdata;
+    from_cache = cache_q;
+    from_table.bytes = add_sat(table_rdata.bytes, d_slice.bytes);
+    from_cache.bytes = add_sat(cache_q.bytes, d_slice.bytes);
+    from_table.bits = add_sat(table_rdata.bits, head_bits_q);
+    from_cache.bits = add_sat(cache_q.bits, head_bits_q);
+    from_table.mbs = count_sat(table_rdata.mbs, head_mbs_q);
+    from_cache.mbs = count_sat(cache_q.mbs, head_mbs_q);
 
     sums_new = base;
     sums_new.pic_seq = head.pic_seq;
     if (retire_lost) begin
       sums_new.lost = 1'b1;
     end else begin
-      sums_new.bytes = add_sat(base.bytes, d_slice.bytes);
+      if (!need_base) begin
+        sums_new.bytes = d_slice.bytes;
+      end else begin
+        sums_new.bytes = load_hit ? from_table.bytes : from_cache.bytes;
+      end
       if (slice_aborted) begin
         sums_new.aborted = 1'b1;
       end else begin
-        sums_new.bits = add_sat(base.bits, head_bits_q);
-        sums_new.mbs = count_sat(base.mbs, head_mbs_q);
+        if (!need_base) begin
+          sums_new.bits = head_bits_q;
+          sums_new.mbs  = head_mbs_q;
+        end else begin
+          sums_new.bits = load_hit ? from_table.bits : from_cache.bits;
+          sums_new.mbs  = load_hit ? from_table.mbs : from_cache.mbs;
+        end
         sums_new.invalid = base.invalid || mb_count_bad;
       end
     end

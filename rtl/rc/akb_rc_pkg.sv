@@ -452,7 +452,7 @@ package akb_rc_pkg;
 
   // QP slope of a decision, as ((qc - qb) * 683) >> 4 and then
   // (alpha * d) >> 8, and the guard's EXP2 argument clamped to where EXP2
-  // is exact
+  // is exact (8192 and up all saturate)
   localparam int unsigned BuDeltaW = 17;
   localparam int unsigned BuSlopeW = 28;
 
@@ -471,7 +471,7 @@ package akb_rc_pkg;
     lgs = lg0 - BuGuardW'(slope);
     if (lgs < 0) begin
       return '1;
-    end else if (lgs > BuGuardW'(8192)) begin
+    end else if (|lgs[BuGuardW-2:13]) begin
       return LogW'(8192);
     end
     return LogW'(lgs);
