@@ -362,8 +362,9 @@ into the guard's divider, whose quotient is ready six cycles later and goes
 into the result. In the decision, the guard's projection uses a second EXP2
 and a 40-bit sum in the same steps as the tolerance projection, and the last
 step picks the guard QP, raises it to at least ``qc + 1`` and clips it in one
-cycle. The four steps work both slots' EXP2 arguments and pick the decision's
-slot afterwards, so that the slot lookup does not sit ahead of EXP2. Guard starts are counted down like ``bu_size`` boundaries, by a
+cycle. A decision catches its picture's result a step before EXP2 uses it,
+from the slot or as the snapshot side writes it, so that no slot lookup sits
+ahead of EXP2. Guard starts are counted down like ``bu_size`` boundaries, by a
 second counter in the progress word. Decisions can run ahead of the QP beats
 only as far as the basic-unit queue (four entries) and the AQ unit's stages
 allow, so a guard decision works from a snapshot at most a few guard
