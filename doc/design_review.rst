@@ -443,8 +443,11 @@ were worked through in the same way before the change went in.
      - low
      - The completion and the plan register the selected type's NM, its
        ratio and the CPB refill a step before the wide adds that use them,
-       and the basic-unit decision works both slots' EXP2 arguments before it
-       picks one. Every cycle of the engine is unchanged.
+       and every cycle of the engine is unchanged. A basic-unit decision
+       catches its snapshot result a step before its EXP2. The feedback unit
+       adds a saturating sum in two halves and sums a retiring slice into the
+       table word and the cache before it picks one, because those paths came
+       near the clock in later builds.
      - ``make synth-rc``, ``rc/mix`` (the engine's summaries are unchanged)
 
 CPB protection
