@@ -287,16 +287,16 @@ Verilator see the same streams.
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
 | Macroblock QPs inside a basic unit | one per cycle | no gap | `rc/target_flow`, `rc/target_latency` |
-| Basic-unit decision, CPB guard included | at most 16 cycles | 8 cycles at most | `rc/target_latency` |
+| Basic-unit decision, CPB guard included | at most 16 cycles | 4 cycles at most in `rc/target_latency`, 9 in `rc/guard_latency`; a later slice's first decision at most 13 idle cycles in `rc/guard_latency` and 12 in `rc/head_decision` and `rc/head_decision_evicted` | `rc/target_latency`, `rc/guard_latency`, `rc/head_decision`, `rc/head_decision_evicted` |
 | Slice QP after its request beat, engine idle | at most 128 cycles | 48 cycles | `rc/target_latency` |
-| Back-to-back slices of 64 macroblocks or more, not held by the two-picture rule | no gap | no gap in `rc/target_flow`; no gap for first and later slices after last basic units of one and two macroblocks, in CQP, CBR and VBR, in units of 8, 16 and 32, after a slice of the same stream and of another (`rc/target_unit_end`, `rc/slice_end`, `rc/later_slice_gap`); after units under 8 macroblocks not judged (see below) | `rc/target_flow`, `rc/target_unit_end`, `rc/slice_end`, `rc/later_slice_gap` |
+| Back-to-back slices of 64 macroblocks or more, not held by the two-picture rule | no gap | no gap in `rc/target_flow`; no gap for first and later slices after last basic units of one and two macroblocks, in CQP in units of 1, 2, 8, 16 and 32 and in CBR and VBR in units of 1 to 8, 16 and 32, after a slice of the same stream and of another (`rc/target_unit_end`), and in the directed cases of units of 16 and 8 (`rc/later_slice_gap`, `rc/slice_end`), of 4 in CBR and of 1 and 2 in CQP (`rc/short_unit_gap`, `rc/short_unit_gap_cqp1`, `rc/short_unit_gap_cqp2`) | `rc/target_flow`, `rc/target_unit_end`, `rc/slice_end`, `rc/later_slice_gap`, `rc/short_unit_gap*` |
 | Statistics records, pictures of 64 macroblocks or more | no stall | no stall | `rc/target_flow` |
 | COMMIT, INIT and READ | at most 16 cycles | 6 cycles at most | every `rc/` test |
-| CBR long-run rate | within 3% | 0.2% to 0.8% (`rc/cbr_rate`), 0.1% to 1.2% (`rc/cut_activity`) | `rc/cbr_rate`, `rc/cut_activity` |
-| CBR one-second windows | within 15% | 9.2% to 20.2% in `rc/cbr_rate` (three of four streams missed), 9.7% to 19.2% in `rc/cut_activity` (two of four missed); in `make rc-rate`, 11 of 13 CBR streams missed on seeds 1 to 3, up to 45.8% | `rc/cbr_rate`, `rc/cut_activity`, `make rc-rate` |
+| CBR long-run rate | within 3% | 0.2% to 0.8% (`rc/cbr_rate`), 0.15% to 1.24% (`rc/cut_activity`) | `rc/cbr_rate`, `rc/cut_activity` |
+| CBR one-second windows | within 15% | 9.0% to 20.4% in `rc/cbr_rate` (three of four streams missed), 9.7% to 19.2% in `rc/cut_activity` (two of four missed); in `make rc-rate`, 11 of 13 CBR streams missed on seeds 1 to 3, up to 45.8% | `rc/cbr_rate`, `rc/cut_activity`, `make rc-rate` |
 | CBR underflow, and overflow once stuffing is added | none | none in `rc/cbr_rate`, `rc/cut_activity` and `rc/guard_cut`; in `make rc-rate`, two underflows on one stream of seed 1 (missed), none on seeds 2 and 3 | `rc/cbr_rate`, `rc/cut_activity`, `rc/guard_cut`, `make rc-rate` |
 | CPB guard on an unforeseen cut of three times the content, 1920x1080 I picture, basic units off, CPB at 30% | no underflow | no underflow, the guard decided 600 QP beats | `rc/guard_cut` |
-| VBR long-run rate | within 5% | 0.7% to 2.2% (Verilator 0.7% to 2.2%); at most 2.7% in `make rc-rate` on seeds 1 to 3 | `rc/vbr_rate`, `make rc-rate` |
+| VBR long-run rate | within 5% | 0.8% to 2.2% (Verilator 0.8% to 2.1%); at most 2.7% in `make rc-rate` on seeds 1 to 3 | `rc/vbr_rate`, `make rc-rate` |
 | VBR underflow at the peak rate | none | none | `rc/vbr_rate`, `make rc-rate` |
 | Constant QP | exact QPs | exact on every stream | `rc/cqp_exact` |
 | Through Akebia-EC: CBR long-run rate | within 3% | 0.59% (CAVLC), 0.44% (CABAC); 0.16% to 0.59% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
@@ -305,36 +305,39 @@ Verilator see the same streams.
 | Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 2.21% (CAVLC), 2.28% (CABAC); 0.22% to 4.99% on seeds 1 to 3; no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
-| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +77.0 ps by the layout estimate; -99.1 ps by ideal clock (missed, see below); 80,030 cells, 31,960 um2 | `make synth-rc` |
+| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +111.0 ps by the layout estimate; +42.2 ps by ideal clock; 84,174 cells, 32,552 um2 | `make synth-rc` |
 | Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +89.0 ps (WC), worst hold +9.0 ps (BC); worst path between instances +173.7 ps (setup, WC) and +11.5 ps (hold, BC); 72,360 cells synthesized, 108,379 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
 | Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 52 minutes, when the checker's budget ran out (3,082 registers without a partner) | `make pnr PNR_UNITS=akb_rc_top` |
 | Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +48.6 ps (`akb_rc_fb`, WC), worst hold +10.4 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted; the six units laid out on this revision, the issue-sums queue (`akb_fifo`, unchanged) in an earlier run | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved (the issue-sums queue in an earlier run) | `make pnr` |
-| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks) | `make gate` |
+| Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks); on the netlist of this revision | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts, a rejected record closing its picture as aborted | proved | unbounded with 2 and 4 slices in flight | `make formal` |
-| Line and branch coverage of `rtl/rc` | 90% | 98.3% of lines, 97.4% of branches | `make coverage` |
-| Cover points of the test plan | all | all 85: the 42 cover properties of the test plan and the 43 bins of its three cover groups (`dv/rc/README.rst`) | `make coverage` |
-| Mutants | 30, at most two waived | 26 killed, M34 and M52 proved equivalent, M36 and M61 waived | `make mutants` |
+| Line and branch coverage of `rtl/rc` | 90% | 97.3% of lines, 96.3% of branches | `make coverage` |
+| Cover points of the test plan | all | all 94: the 51 cover properties of the test plan and the 43 bins of its three cover groups (`dv/rc/README.rst`) | `make coverage` |
+| Mutants | 30, at most two waived | 34 rows: 30 killed, M34 and M52 proved equivalent, M36 and M61 waived | `make mutants` |
 
 ### Known issues
 
-- A later slice that follows a slice in basic units under 8 macroblocks is
-  measured but not judged against the no-gap target, because the decisions
-  of such short units cannot keep ahead of their beats. In
-  `rc/target_unit_end` the one stream in units of 4 gives later slices a
-  first QP beat up to 5 cycles late. Units inside a slice can wait for
-  their decision in the same way, within the 16-cycle decision target. An
-  error slice after a short last unit is not measured by a test.
-- A basic-unit decision whose picture has no snapshot result when its slice
-  is taken waits for the snapshot side's work of 14 cycles. By the design's
-  reasoning (not measured by a test) it can then take about three cycles
-  more than the 16-cycle target, when a later slice of another stream reaches
-  the head of the slice queue as the slice before it ends and a refresh's
-  snapshot is in flight at that moment.
+- A later slice whose picture has no snapshot result when it is taken waits
+  for a snapshot, its logs and the four decision steps, and for the guard QP
+  when the guard acts. The tests measured at most 13 idle cycles before such
+  a slice's first QP beat (`rc/guard_latency`). By the design's timing, not
+  measured, the worst alignment (a refresh's snapshot taken in the cycle
+  before the slice reaches the head, a one-macroblock slice before it, and
+  the guard acting) reaches the 16 cycles of the target with no margin.
+- Until a picture's first threshold search has ended (22 cycles after its
+  first result, 25 with a clip range of 64 QPs), its units are decided by
+  the four steps, so units under six macroblocks in CBR and VBR then leave
+  gaps between their QP beats inside the slice, within the decision target.
+- An error slice after a short last unit is not measured by a test. The
+  snapshot side's wait for a later slice's progress word after its snapshot
+  answer is never reached, because the answer always comes later, so its
+  lines count as missed in `coverage/rc`.
 - One-second windows of CBR streams miss the 15% target in the engine's own
-  rate cases: three of four streams of `rc/cbr_rate` (20.2%, 16.7%, 16.9%),
-  two of four of `rc/cut_activity` (16.6%, 19.2%), and most CBR streams of
+  rate cases: three of four streams of `rc/cbr_rate` (20.4%, 16.7%, 15.7%,
+  where the last release measured 20.2%, 16.7% and 16.9%), two of four of
+  `rc/cut_activity` (16.6%, 19.2%), and most CBR streams of
   `make rc-rate` (up to 31.4%, 23.4% and 45.8% on seeds 1 to 3), while every
   long-run rate holds within 1.2%. The worst windows follow scene cuts of 1.5
   to 3 times the content in pictures of 8 to 32 macroblocks: the first
@@ -356,13 +359,9 @@ Verilator see the same streams.
   after its last QP, so every guard start of these pictures was decided with
   none of their records back, and the next plan saw none of picture 18's
   records and all of picture 35's only after the CPB had underflowed.
-- Synthesis of the block misses the clock by 99.1 ps by ideal clock
-  (`make synth-rc`), in the context engine's completion datapath, whose RTL
-  did not change and which gave +15.4 ps in an earlier build, and by up to
-  32.3 ps on the guard's EXP2 of a basic-unit decision, which picks its
-  snapshot result in the same cycle. The layout estimate meets the clock
-  (+77.0 ps), and the whole block's layout and every unit's meet it at the
-  slow corner.
+- The ideal-clock slack of `make synth-rc` moves by tens of picoseconds
+  between builds of nearly the same RTL, so its +42.2 ps is no bound for a
+  later change of any unit.
 - The routed netlist of the whole block (`akb_rc_top`, 129 streams) is not
   proved equal to its RTL, so that entry fails `make pnr`. From reset the
   equivalence checker found no relation between the registers of the whole
