@@ -615,12 +615,26 @@ module akb_rc_bu_snap
     end
   end
 
+  // one of the three searches' values, by a two-bit select that never reads
+  // past them
+  function automatic logic [BoundW-1:0] pick_search(logic [BoundW-1:0] first,
+                                                    logic [BoundW-1:0] second,
+                                                    logic [BoundW-1:0] third, logic [1:0] sel);
+    unique case (sel)
+      2'd0: return first;
+      2'd1: return second;
+      default: return third;
+    endcase
+  endfunction
+
   // A search's next probe is issued in the cycle its last one is judged, so
   // both candidates are formed and the judgement picks one.
   assign issue = (job_q == JOB_SEARCH) && issuing_q;
   assign taken = p3_valid_q && p3_in_q && probe_true;
   assign bit_mask = CountW'(1) << bit_q;
-  assign cand_kept = found_q[sel_q] | bit_mask;
+  assign cand_kept = CountW'(pick_search(
+      BoundW'(found_q[0]), BoundW'(found_q[1]), BoundW'(found_q[2]), sel_q
+  )) | bit_mask;
   assign cand_taken = p3_cand_q | bit_mask;
   assign issue_cand = taken ? cand_taken : cand_kept;
   assign delta_kept = bu_delta(pic_q.qp_lo + QpW'(cand_kept - CountW'(1)), pic_q.qp_base);
@@ -664,7 +678,7 @@ module akb_rc_bu_snap
     p3_in_q    <= p2_in_q;
     p3_exp_q   <= probe_exp;
     p3_gexp_q  <= probe_gexp;
-    p3_bound_q <= bound_q[p2_sel_q];
+    p3_bound_q <= BoundW'(pick_search(bound_q[0], bound_q[1], bound_q[2], p2_sel_q));
   end
 
   assign probe_true = {1'b0, (p3_sel_q == 2'd2) ? p3_gexp_q : p3_exp_q} >= p3_bound_q;
