@@ -386,6 +386,6 @@ Budgets (measured figures are in the README):
    * - completion job
      - 40 cycles (28)
    * - basic-unit decision, snapshot side included
-     - 16 cycles (8 at most at the port in ``rc/target_latency``)
+     - 16 cycles (4 at most at the port in ``rc/target_latency``)
    * - slice QP after its request beat
      - 128 cycles (48 in ``rc/target_latency``)
