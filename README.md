@@ -308,8 +308,8 @@ Verilator see the same streams.
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +111.0 ps by the layout estimate; +42.2 ps by ideal clock; 84,174 cells, 32,552 um2 | `make synth-rc` |
 | Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +89.0 ps (WC), worst hold +9.0 ps (BC); worst path between instances +173.7 ps (setup, WC) and +11.5 ps (hold, BC); 72,360 cells synthesized, 108,379 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
 | Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 52 minutes, when the checker's budget ran out (3,082 registers without a partner) | `make pnr PNR_UNITS=akb_rc_top` |
-| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +48.6 ps (`akb_rc_fb`, WC), worst hold +10.4 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted; the six units laid out on this revision, the issue-sums queue (`akb_fifo`, unchanged) in an earlier run | `make pnr` |
-| Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved (the issue-sums queue in an earlier run) | `make pnr` |
+| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +24.9 ps (`akb_rc_bu`, WC), worst hold +12.2 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted; `akb_rc_bu`, `akb_rc_ctx` and `akb_rc_fb` laid out on this revision's RTL, the other three units and the issue-sums queue (RTL unchanged) in earlier runs | `make pnr` |
+| Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved (`akb_rc_bu`, `akb_rc_ctx` and `akb_rc_fb` on this revision's RTL, the others in earlier runs) | `make pnr` |
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks); on the netlist of this revision | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts, a rejected record closing its picture as aborted | proved | unbounded with 2 and 4 slices in flight | `make formal` |
