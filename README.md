@@ -299,10 +299,10 @@ Verilator see the same streams.
 | VBR long-run rate | within 5% | 0.8% to 2.2% (Verilator 0.8% to 2.1%); at most 2.7% in `make rc-rate` on seeds 1 to 3 | `rc/vbr_rate`, `make rc-rate` |
 | VBR underflow at the peak rate | none | none | `rc/vbr_rate`, `make rc-rate` |
 | Constant QP | exact QPs | exact on every stream | `rc/cqp_exact` |
-| Through Akebia-EC: CBR long-run rate | within 3% | 0.59% (CAVLC), 0.44% (CABAC); 0.16% to 0.59% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
-| Through Akebia-EC: CBR one-second windows | within 15% | 12.6% (CAVLC), 12.0% (CABAC); 7.4% to 12.6% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: CBR long-run rate | within 3% | 0.55% (CAVLC), 0.66% (CABAC); 0.02% to 0.72% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: CBR one-second windows | within 15% | 12.6% (CAVLC), 12.0% (CABAC); 6.9% to 12.6% on seeds 1 to 3 | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: CBR underflow, and overflow once stuffing is added, from the NAL bytes | none | none, and every reported CPB and stuffing equal to the one from the NAL bytes | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
-| Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 2.21% (CAVLC), 2.28% (CABAC); 0.22% to 4.99% on seeds 1 to 3; no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
+| Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 2.13% (CAVLC), 2.02% (CABAC); 0.22% to 4.63% on seeds 1 to 3; no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +111.0 ps by the layout estimate; +42.2 ps by ideal clock; 84,174 cells, 32,552 um2 | `make synth-rc` |
@@ -353,6 +353,12 @@ Verilator see the same streams.
   the figures were taken again: the window miss stands, and these are its
   best figures. Through Akebia-EC every CBR window holds within 12.6% on
   seeds 1 to 3.
+- Two rate figures are worse than at the last release, because decisions
+  now take their snapshots at other times: the worst CBR window of
+  `rc/cbr_rate` (s0, 20.4% against 20.2%) and the worst CBR long-run rate
+  through Akebia-EC on seeds 1 to 3 (0.72% against 0.59%, inside the 3%
+  target). Others improved (`rc/cbr_rate` s2, 15.7% against 16.9%, and VBR
+  through Akebia-EC, at most 4.63% against 4.99%).
 - `make rc-rate` seed 1 underflows twice on stream s7, on I pictures 18 and
   35 of 180 macroblocks after scene cuts (87,102 and 63,130 bits against
   targets of 31,041 and 28,464). That case returns a slice's records only
