@@ -335,9 +335,8 @@ Verilator see the same streams.
   answer is never reached, because the answer always comes later, so its
   lines count as missed in `coverage/rc`.
 - One-second windows of CBR streams miss the 15% target in the engine's own
-  rate cases: three of four streams of `rc/cbr_rate` (20.4%, 16.7%, 15.7%,
-  where the last release measured 20.2%, 16.7% and 16.9%), two of four of
-  `rc/cut_activity` (16.6%, 19.2%), and most CBR streams of
+  rate cases: three of four streams of `rc/cbr_rate` (20.4%, 16.7%, 15.7%),
+  two of four of `rc/cut_activity` (16.6%, 19.2%), and most CBR streams of
   `make rc-rate` (up to 31.4%, 23.4% and 45.8% on seeds 1 to 3), while every
   long-run rate holds within 1.2%. The worst windows follow scene cuts of 1.5
   to 3 times the content in pictures of 8 to 32 macroblocks: the first
