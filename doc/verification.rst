@@ -890,11 +890,12 @@ zero clearing the sticky bits) were each reported as a failure. The context
 memory checker was tried once with its initialization moved to SliceQPY + 1,
 and it failed the first slice at ctxIdx 3.
 
-The last full run was ``.ci/run`` in a fresh clone of the sources that
-carry Akebia-RC's basic-unit mend (the encoder's sources are those of
-release 1.1.1) with an empty ``HOME``, which ran ``make ci`` in about 30
-minutes beside layout and equivalence runs on the same machine. Seed 1 was
-used throughout.
+The last full run was ``.ci/run`` in a fresh clone of the sources whose
+Akebia-RC decides a basic unit in the cycle the unit before it leaves (the
+encoder's sources are those of release 1.1.1) with an empty ``HOME``, which
+ran ``make ci`` in about 30 minutes beside layout and equivalence runs on
+the same machine. It passed 324 checks and failed 5, all listed in
+``dv/known_failures.txt``. Seed 1 was used throughout.
 
 .. list-table::
    :header-rows: 1

@@ -313,7 +313,7 @@ Verilator see the same streams.
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks); on the netlist of this revision | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts, a rejected record closing its picture as aborted | proved | unbounded with 2 and 4 slices in flight | `make formal` |
-| Line and branch coverage of `rtl/rc` | 90% | 97.3% of lines, 96.3% of branches | `make coverage` |
+| Line and branch coverage of `rtl/rc` | 90% | 97.1% of lines, 96.3% of branches | `make coverage` |
 | Cover points of the test plan | all | all 94: the 51 cover properties of the test plan and the 43 bins of its three cover groups (`dv/rc/README.rst`) | `make coverage` |
 | Mutants | 30, at most two waived | 34 rows: 30 killed, M34 and M52 proved equivalent, M36 and M61 waived | `make mutants` |
 
