@@ -306,8 +306,8 @@ Verilator see the same streams.
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +111.0 ps by the layout estimate; +42.2 ps by ideal clock; 84,174 cells, 32,552 um2 | `make synth-rc` |
-| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +89.0 ps (WC), worst hold +9.0 ps (BC); worst path between instances +173.7 ps (setup, WC) and +11.5 ps (hold, BC); 72,360 cells synthesized, 108,379 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_rc_top` |
-| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 52 minutes, when the checker's budget ran out (3,082 registers without a partner) | `make pnr PNR_UNITS=akb_rc_top` |
+| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +131.8 ps (WC), worst hold +11.3 ps (BC); worst path between instances +131.8 ps (setup, WC) and +11.3 ps (hold, BC); 76,264 cells synthesized, 113,378 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay; on this revision's RTL | `make pnr PNR_UNITS=akb_rc_top` |
+| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 49 minutes, when the checker's budget ran out (3,047 registers without a partner) | `make pnr PNR_UNITS=akb_rc_top` |
 | Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +24.9 ps (`akb_rc_bu`, WC), worst hold +12.2 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted; `akb_rc_bu`, `akb_rc_ctx` and `akb_rc_fb` laid out on this revision's RTL, the other three units and the issue-sums queue (RTL unchanged) in earlier runs | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved (`akb_rc_bu`, `akb_rc_ctx` and `akb_rc_fb` on this revision's RTL, the others in earlier runs) | `make pnr` |
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks); on the netlist of this revision | `make gate` |
@@ -370,10 +370,9 @@ Verilator see the same streams.
 - The routed netlist of the whole block (`akb_rc_top`, 129 streams) is not
   proved equal to its RTL, so that entry fails `make pnr`. From reset the
   equivalence checker found no relation between the registers of the whole
-  block before its budget of an hour ran out (3,082 registers without a
-  partner), and with its control rule off it gave no answer either, from
-  reset or from any power-up state (tried on the netlist of the RTL just
-  before the last change to the basic-unit snapshot side). Each
+  block before its budget of an hour ran out (3,047 registers without a
+  partner). On earlier layouts of the block it gave no answer either, from
+  reset or, with its control rule off, from any power-up state. Each
   unit's routed netlist is proved, and the whole block's layout figures
   stand, but the netlist they describe still needs a passing proof. The
   routed netlists are not simulated, and the flow's sign-off DRC, LVS,
