@@ -189,10 +189,10 @@ only tie to the encoder is the statistics record format of the encoder's
 `stat_axis`, which it takes as its feedback input. Its `VERSION` register
 reads 0x00010001 (release 1.0.1, which takes the encoder's 32-bit slice byte
 count, counts records at the `stat_axis` handshake and takes the next slice
-as the last basic unit of the slice before leaves). This revision also works
-out the snapshot side of each basic-unit decision ahead, so that a later
-slice follows a short last unit without a gap, and `VERSION` does not show
-that change. Top `akb_rc`, file list `rtl/akb_rc.f`.
+as the last basic unit of the slice before leaves). This revision also
+decides a basic unit in the cycle the unit before it leaves, from snapshot
+results worked out ahead, so that slices follow short last units without a
+gap, and `VERSION` does not show that change. Top `akb_rc`, file list `rtl/akb_rc.f`.
 
 ```
  req_axis --> request unit --plan--> context engine (config, model) --> rpt_axis
