@@ -314,7 +314,7 @@ module akb_rc_aq
     if (pop) begin
       nxt_q           <= bu_i;
       nxt_ctx_q       <= pop_ctx;
-      nxt_mean_flag_q <= mean_valid_q[AddrW'(bu_i.stream)];
+      nxt_mean_flag_q <= (32'(bu_i.stream) < NUM_STREAMS) && mean_valid_q[AddrW'(bu_i.stream)];
       prev_error_q    <= bu_i.error;
       prev_last_q     <= bu_i.last_slice;
       prev_toggle_q   <= bu_i.init_toggle;

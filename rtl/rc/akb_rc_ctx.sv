@@ -74,6 +74,7 @@ module akb_rc_ctx
   rc_cfg_entry_t cfg_rdata;
   logic ack_write;
   logic ack_value;
+  logic engine_stream_ok;
   logic toggle;
   logic fresh;
   logic [NUM_STREAMS-1:0] ack_q;
@@ -144,8 +145,9 @@ module akb_rc_ctx
 
   // fresh state
   assign init_ack_o = ack_q;
-  assign toggle = init_toggle_i[AddrW'(engine_stream)];
-  assign fresh = toggle != ack_q[AddrW'(engine_stream)];
+  assign engine_stream_ok = 32'(engine_stream) < NUM_STREAMS;
+  assign toggle = engine_stream_ok && init_toggle_i[AddrW'(engine_stream)];
+  assign fresh = engine_stream_ok && (toggle != ack_q[AddrW'(engine_stream)]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -216,6 +216,7 @@ module akb_rc_regs
 
   logic cmd_access;
   logic cmd_start;
+  logic cmd_stream_ok;
   logic cmd_committed;
   logic cmd_bad;
   logic refuse;
@@ -224,9 +225,12 @@ module akb_rc_regs
 
   assign cmd_access = access && pwrite_i && (paddr_i == RC_REG_CMD);
   assign cmd_start = cmd_access && (step_q == STEP_IDLE);
-  assign cmd_committed = cfg_valid_q[IdxW'(cmd_stream_q)];
-  assign cmd_bad = (32'(cmd_stream_q) >= NUM_STREAMS) || (cmd_op_q == CMD_NONE) ||
-      (cmd_op_q > CMD_READ);
+
+  // A stream past the last one reads as zero, so that no X leaves the tables
+  // when NUM_STREAMS is not a power of two.
+  assign cmd_stream_ok = 32'(cmd_stream_q) < NUM_STREAMS;
+  assign cmd_committed = cmd_stream_ok && cfg_valid_q[IdxW'(cmd_stream_q)];
+  assign cmd_bad = !cmd_stream_ok || (cmd_op_q == CMD_NONE) || (cmd_op_q > CMD_READ);
 
   always_comb begin
     step_d = step_q;
@@ -322,7 +326,7 @@ module akb_rc_regs
       if (write_done) begin
         cfg_valid_q[IdxW'(cmd_stream_q)] <= 1'b1;
       end
-      if (((write_done && !cmd_committed) || init_done) &&
+      if (cmd_stream_ok && ((write_done && !cmd_committed) || init_done) &&
           init_toggle_q[IdxW'(cmd_stream_q)] == init_ack_i[IdxW'(cmd_stream_q)]) begin
         init_toggle_q[IdxW'(cmd_stream_q)] <= !init_toggle_q[IdxW'(cmd_stream_q)];
       end

@@ -146,7 +146,8 @@ module akb_rc_req
   assign stream_ok = 32'(req_q.stream) < NUM_STREAMS;
   assign committed = stream_ok && cfg_valid_i[IdxW'(req_q.stream)];
   assign stream_open = stream_ok && open_q[IdxW'(req_q.stream)];
-  assign in_flight = issued_q[IdxW'(req_q.stream)] - done_count_i[IdxW'(req_q.stream)];
+  assign in_flight = stream_ok ? issued_q[IdxW'(req_q.stream)] - done_count_i[IdxW'(req_q.stream)] :
+      '0;
 
   assign slice_end = {1'b0, req_q.first_mb} + {1'b0, req_q.slice_mbs};
   assign range_bad = (req_q.pic_mbs == '0) || (req_q.slice_mbs == '0) ||
