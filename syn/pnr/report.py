@@ -6,6 +6,9 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+
+# Both blocks run at 480 MHz, and a layout at a longer period misses.
+CLOCK_PERIOD_PS = 1e6 / 480
 FIGURES = ["cells", "area", "unrouted_nets"] + [
     f"{kind}_{corner}"
     for corner in CORNERS
@@ -20,8 +23,9 @@ class ReportError(Exception):
     pass
 
 
-def untimed_ports(results, unit):
-    """Port bits of the routed netlist that lack a minimum or a maximum delay"""
+def port_timing(results, unit):
+    """Clock period of the routed constraints, and the port bits of the routed
+    netlist that lack a minimum or a maximum delay"""
     netlist = results / "6_final.v"
     sdc = results / "6_final.sdc"
     for path in (netlist, sdc):
@@ -43,11 +47,16 @@ def untimed_ports(results, unit):
         raise ReportError(f"{unit}: no ports read from 6_final.v")
 
     clocks = set()
+    periods = []
     delays = set()
     for line in sdc.read_text().splitlines():
         targets = re.search(r"\[get_ports \{([^}]*)\}\]\s*$", line)
         if line.startswith("create_clock") and targets:
             clocks.update(targets.group(1).split())
+            period = re.search(r"\s-period\s+([0-9.]+)", line)
+            if not period:
+                raise ReportError(f"{unit}: 6_final.sdc: no period in '{line}'")
+            periods.append(float(period.group(1)))
         kind = re.match(r"set_(input|output)_delay\b", line)
         bound = re.search(r"\s-(min|max)\b", line)
         if kind and bound and targets:
@@ -62,7 +71,7 @@ def untimed_ports(results, unit):
             continue
         if direction == "inout" or any((port, direction, bound) not in delays for bound in ("min", "max")):
             untimed += 1
-    return untimed
+    return max(periods), untimed
 
 
 def unit_figures(unit_dir, unit, top):
@@ -120,7 +129,7 @@ def unit_figures(unit_dir, unit, top):
         raise ReportError(f"{unit}: 5_route_drc.rpt lists no violation it can read")
 
     # minimum and maximum delays of every port but the clock
-    figures["untimed_ports"] = untimed_ports(unit_dir / "flow" / "results" / "asap7" / top / "base", unit)
+    figures["period"], figures["untimed_ports"] = port_timing(unit_dir / "flow" / "results" / "asap7" / top / "base", unit)
 
     # cell count of the unit's synthesis, before the layout's buffers
     path = unit_dir / "synth" / "cell_count"
@@ -148,7 +157,8 @@ def unit_figures(unit_dir, unit, top):
 
 def closed(figures):
     return (
-        figures["unrouted_nets"] == 0
+        figures["period"] <= CLOCK_PERIOD_PS
+        and figures["unrouted_nets"] == 0
         and figures["drc"] == 0
         and figures["untimed_ports"] == 0
         and all(figures[f"setup_wns_{c}"] >= 0 and figures[f"hold_wns_{c}"] >= 0 for c in CORNERS)
@@ -180,7 +190,7 @@ def main():
     build = Path(sys.argv[1])
     units = [parse_unit(word) for word in sys.argv[2:]]
 
-    header = ["Block", "Unit", "Synthesized", "Routed", "Area (um2)"]
+    header = ["Block", "Unit", "Synthesized", "Routed", "Area (um2)", "Clock (ps)"]
     for corner in CORNERS:
         header += [f"WNS {corner}", f"TNS {corner}", f"Hold WNS {corner}"]
     header += ["DRC", "Unrouted", "Untimed ports", "Layout", "Equivalence", "Time (min)"]
@@ -197,6 +207,7 @@ def main():
             rows.append([block, unit] + ["-"] * (len(header) - 4) + ["no report", "-"])
             continue
         row = [block, unit, f"{figures['synth_cells']:,}", f"{figures['cells']:,.0f}", f"{figures['area']:,.1f}"]
+        row.append(f"{figures['period']:.0f}")
         for corner in CORNERS:
             row += [
                 f"{figures[f'setup_wns_{corner}']:+.1f}",
