@@ -56,20 +56,6 @@ for stage in in/stages/*.v; do
   cat in/ref.v.boxes >> "$stage"
 done
 
-# A top with a reset in EQ_RESET_<top> (NAME=LEVEL) is proved from that reset
-# on, held for EQ_RESET_CYCLES clock cycles. Registers that the reset leaves
-# alone may then hold any value that serves, as they may at power-up in the
-# proofs without a reset.
-reset_var=EQ_RESET_$top
-reset=${!reset_var:-}
-reset_keys=""
-if [[ -n $reset ]]; then
-  [[ $reset == *=[01] ]] || { verdict "fail (reset '$reset' is not NAME=0 or NAME=1)"; exit 1; }
-  reset_keys="reset: {${reset%=*}: ${reset##*=}}
-reset_cycles: ${EQ_RESET_CYCLES:-4}
-unset_registers: chosen_after_reset"
-fi
-
 # A top with EQ_CONTROLS_<top>=plain is proved without the control rule,
 # which pairs every register that drives a clear with one of the reference.
 # The checker requires instead that the netlist's clocks pass buffers only
@@ -102,7 +88,6 @@ threads: $threads
 report_json: report.json
 log_file: eq.log
 JOB
-[[ -z $reset_keys ]] || echo "$reset_keys" >> job.yaml
 [[ -z $control_keys ]] || echo "$control_keys" >> job.yaml
 
 status=0

@@ -13,16 +13,11 @@ export ROUTER_EXE
 EQ_BUDGET_S ?= 3600
 export EQ_BUDGET_S
 
-# The whole Akebia-RC is proved from its reset. Its synthesis drops registers
-# that stay constant or equal from reset on across the unit borders, and from
-# an arbitrary power-up state the proof found no relation for them.
-EQ_RESET_akb_rc ?= rst_ni=0
-EQ_RESET_CYCLES ?= 4
-export EQ_RESET_akb_rc EQ_RESET_CYCLES
-
-# The whole Akebia-EC is proved from any power-up state without the control
-# rule, which stopped at its reset synchronizer with no answer (exit 2). Its
-# netlist must then have plain controls: clocks through buffers only and
-# clears from the synchronizer.
+# Both blocks are proved whole from any power-up state without the control
+# rule, which paired no register of the reference with the output flop of
+# their reset synchronizer and gave no answer (exit 2). Their netlists must
+# then have plain controls: clocks through buffers only and clears from the
+# synchronizer.
 EQ_CONTROLS_akb_ec ?= plain
-export EQ_CONTROLS_akb_ec
+EQ_CONTROLS_akb_rc ?= plain
+export EQ_CONTROLS_akb_ec EQ_CONTROLS_akb_rc
