@@ -449,6 +449,19 @@ were worked through in the same way before the change went in.
        table word and the cache before it picks one, because those paths came
        near the clock in later builds.
      - ``make synth-rc``, ``rc/mix`` (the engine's summaries are unchanged)
+   * - RL13
+     - ``make pnr`` could not prove the routed netlist of the whole block at
+       129 streams equal to its RTL. At a stream count that is not a power of
+       two, the command decode, the request check, the engine's fresh-state
+       compare and the AQ unit's mean flag indexed their per-stream flops
+       past the last stream. That reads X in the RTL and any value in the
+       netlist, so the proof would have needed invariants that keep such
+       stream numbers out of those states.
+     - low
+     - Each of these reads is guarded by the stream's range and gives zero
+       past the last stream. At 256 streams the guards are constant, so the
+       block behaves as before at its default size.
+     - ``make pnr`` (``akb_rc_top``)
 
 CPB protection
 ~~~~~~~~~~~~~~

@@ -156,14 +156,16 @@ means the state is fresh), the AQ unit a valid flop per stored mean, and the
 feedback unit a valid flop per picture-sum word. The register block sees the
 engine's acknowledge and leaves a toggle alone while it is still waiting for
 it, because a second toggle (a first COMMIT and then INIT before any plan)
-would cancel the request. The model word holds the state of the three
-picture types, the offsets of I and B to P, the CPB and VBR state and the
-two in-flight slots in exactly 512 bits, two 256-bit macros, and the engine
-refuses to elaborate if that part grows past it. A plan sees at most one
-slot, and that slot is then the newest one, so only the newest picture keeps
-the ``LOG2(Tbu)`` (14 bits) and ``pic_mbs`` (18 bits) that its projection
-needs. They sit in a 32-bit table of their own (``u_newest_table``, one
-256x32 macro of about 344 um2, against 2,752 um2 for a third 256-bit
+would cancel the request. These per-stream flops are read as zero for a stream
+number past the last stream, which can only happen when ``NUM_STREAMS`` is not
+a power of two, so that no X leaves them. The model word holds the state of
+the three picture types, the offsets of I and B to P, the CPB and VBR state
+and the two in-flight slots in exactly 512 bits, two 256-bit macros, and the
+engine refuses to elaborate if that part grows past it. A plan sees at most
+one slot, and that slot is then the newest one, so only the newest picture
+keeps the ``LOG2(Tbu)`` (14 bits) and ``pic_mbs`` (18 bits) that its
+projection needs. They sit in a 32-bit table of their own (``u_newest_table``,
+one 256x32 macro of about 344 um2, against 2,752 um2 for a third 256-bit
 column).
 
 Ordering rules and how they hold
