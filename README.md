@@ -88,22 +88,27 @@ start that every control output is known in and after reset. `make regress`
 runs every top-level test on seeds 1 to 10. The simulator, synthesis, the
 router and the equivalence checker are named only in `tools/`.
 
-`make pnr` lays out each block whole, so that every path between its units
-and through its top level is placed, routed and timed: Akebia-EC at full
-size (`akb_ec_top`, about 156,000 cells) and Akebia-RC at 129 streams
-(`akb_rc_top`). It also lays out every unit alone from the same
-`syn/pnr/config.mk` and `syn/pnr/constraints.sdc` and proves each routed
+`make pnr` lays out each block whole, so that every path between its units and
+through its top level is placed, routed and timed. Both blocks are past 40,000
+cells. Akebia-EC is laid out whole at full size (`akb_ec_top`, about 156,000
+cells), and Akebia-RC whole at a reduced size of 129 streams (`akb_rc_top`,
+about 76,000 cells), the least at which every stream table is still the RAM
+macro that it is at 256 streams. It also lays out every unit alone from the
+same `syn/pnr/config.mk` and `syn/pnr/constraints.sdc` and proves each routed
 netlist equal to its RTL: `akb_ingress` (with the neighbor RAMs),
 `akb_mb_store` (with the store RAMs), `akb_hdr_writer`, `akb_cavlc`,
 `akb_cabac_bin`, `akb_cabac_ctx`, `akb_cabac_bae`, `akb_assembler`, `akb_regs`
 and `akb_fifo` at its widest and deepest instance (95 bits, 32 entries), each
 at the parameters of the full-size top, and Akebia-RC's `akb_rc_ctx`,
 `akb_rc_req` (with its in-flight queue), `akb_rc_fb`, `akb_rc_aq`,
-`akb_rc_regs`, `akb_rc_bu` and its 32-entry queue of issue sums at the
-default `akb_rc` parameters. A unit's port delays only constrain its own
-paths (their minimum delays add up across a boundary, their maximum delays
-do not), so the paths between units are judged by the whole-block runs.
-`PNR_UNITS` picks a subset.
+`akb_rc_regs`, `akb_rc_bu` and its 32-entry queue of issue sums at the default
+`akb_rc` parameters. A unit's port delays only constrain its own paths (their
+minimum delays add up across a boundary, their maximum delays do not), so the
+paths between units are judged by the whole-block runs. `PNR_UNITS` picks a
+subset. `make pnr` fails if any entry has an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, a port without both
+a minimum and a maximum delay, a clock period longer than 2,083.3 ps (480
+MHz), or a routed netlist that is not proved equal to its RTL.
 
 ## Measured results
 
@@ -192,7 +197,9 @@ count, counts records at the `stat_axis` handshake and takes the next slice
 as the last basic unit of the slice before leaves). This revision also
 decides a basic unit in the cycle the unit before it leaves, from snapshot
 results worked out ahead, so that slices follow short last units without a
-gap, and `VERSION` does not show that change. Top `akb_rc`, file list `rtl/akb_rc.f`.
+gap, and reads its per-stream flops as zero for a stream number past the
+last stream when `NUM_STREAMS` is not a power of two. `VERSION` does not show
+these changes. Top `akb_rc`, file list `rtl/akb_rc.f`.
 
 ```
  req_axis --> request unit --plan--> context engine (config, model) --> rpt_axis
