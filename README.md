@@ -113,9 +113,10 @@ MHz), or a routed netlist that is not proved equal to its RTL.
 ## Measured results
 
 Figures from `make test` (seed 1) unless another target is named. The
-synthesis, layout, equivalence and gate-level figures of Akebia-EC come from
-one run of `make synth`, `make pnr` and `make gate` on the release 1.1.1
-RTL. The ranges over seeds 1 to 10 come from an
+synthesis and layout figures of both blocks come from one run of plain
+`make synth` and then plain `make pnr` on a fresh clone of the current RTL,
+which passed (`syn/README.rst`), and the gate-level figures of Akebia-EC from
+`make gate` on the release 1.1.1 RTL, which is the encoder's current RTL. The ranges over seeds 1 to 10 come from an
 earlier run of `make regress`, before the 32-bit byte count of the slice
 record, and were not taken again.
 
@@ -132,8 +133,8 @@ record, and were not taken again.
 | Cover points of the test plan | all | all 191 (`c_forward_stalled` from the context memory's own testbench) | `make coverage` |
 | Mutants caught | 30, at most two waived | 26 killed, M15 and M26 proved equivalent, M07 waived, M28 survives (see below) | `make mutants` |
 | Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +79.0 ps by the layout estimate; +46.1 ps by ideal clock; 156,462 cells, 31,076 um2 | `make synth` |
-| Layout of the whole block at full size, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +138.3 ps (WC), worst hold +12.8 ps (BC); worst path between instances +140.4 ps (setup, WC) and +14.0 ps (hold, BC); 155,946 cells synthesized, 213,842 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr PNR_UNITS=akb_ec_top` |
-| Routed netlist of the whole block equal to its RTL | proved | proved from any power-up state, with the checker's rule on clock and reset glitches off (`tools/README.rst`) | `make pnr PNR_UNITS=akb_ec_top` |
+| Layout of the whole block at full size, 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +138.3 ps (WC), worst hold +12.8 ps (BC); worst path between instances +140.4 ps (setup, WC) and +14.0 ps (hold, BC); 155,946 cells synthesized, 213,842 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr` |
+| Routed netlist of the whole block equal to its RTL | proved | proved from any power-up state, with the checker's rule on clock and reset glitches off (`tools/README.rst`) | `make pnr` |
 | Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 10 of 10 units met; worst setup +106.1 ps (`akb_cabac_bin`, WC), worst hold +11.0 ps (`akb_ingress`, BC); 0 DRC, 0 unrouted | `make pnr` |
 | Routed netlist of each unit equal to its RTL | proved | 10 of 10 proved | `make pnr` |
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `mix_420_8bit` and `cabac_mix_420_8bit` match the model on the release 1.1.1 netlist; every control output known (139 checks) | `make gate` |
@@ -166,9 +167,9 @@ record, and were not taken again.
 - The unit layouts time each unit's own paths only. Their maximum port
   delays do not add up across a boundary, so a path between units is judged
   by the whole-block layouts (`akb_ec_top`, `akb_rc_top`), not by the unit
-  runs. The proof of the whole Akebia-EC runs with the checker's rule on
-  clock and reset glitches off, because the reset synchronizer's flops have
-  no partner of their own in the RTL, so glitches that the layout might add
+  runs. The proofs of both whole blocks run with the checker's rule on
+  clock and reset glitches off, because the reset synchronizer's output flop
+  has no partner of its own in the RTL, so glitches that the layout might add
   on clocks and resets are not looked for. The 50 ps clock uncertainty also
   applies to hold, so hold repair adds many buffers (`akb_cabac_bin` grows
   from about 32,000 to 49,000 cells). The routed netlists are not simulated,
@@ -312,11 +313,11 @@ Verilator see the same streams.
 | Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 2.13% (CAVLC), 2.02% (CABAC); 0.22% to 4.63% on seeds 1 to 3; no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
-| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +111.0 ps by the layout estimate; +42.2 ps by ideal clock; 84,174 cells, 32,552 um2 | `make synth-rc` |
-| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +131.8 ps (WC), worst hold +11.3 ps (BC); worst path between instances +131.8 ps (setup, WC) and +11.3 ps (hold, BC); 76,264 cells synthesized, 113,378 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay; on this revision's RTL | `make pnr PNR_UNITS=akb_rc_top` |
-| Routed netlist of the whole block equal to its RTL | proved | not proved (missed): from reset, no relation between the registers after 49 minutes, when the checker's budget ran out (3,047 registers without a partner) | `make pnr PNR_UNITS=akb_rc_top` |
-| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +24.9 ps (`akb_rc_bu`, WC), worst hold +12.2 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted; `akb_rc_bu`, `akb_rc_ctx` and `akb_rc_fb` laid out on this revision's RTL, the other three units and the issue-sums queue (RTL unchanged) in earlier runs | `make pnr` |
-| Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved (`akb_rc_bu`, `akb_rc_ctx` and `akb_rc_fb` on this revision's RTL, the others in earlier runs) | `make pnr` |
+| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +133.0 ps by the layout estimate; +23.4 ps by ideal clock; 84,075 cells, 32,550 um2 | `make synth-rc` |
+| Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +105.7 ps (WC), worst hold +14.1 ps (BC); worst path between instances +182.1 ps (setup, WC) and +14.1 ps (hold, BC); 76,187 cells synthesized, 115,871 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr` |
+| Routed netlist of the whole block equal to its RTL | proved | proved from any power-up state, with the checker's rule on clock and reset glitches off (`tools/README.rst`) | `make pnr` |
+| Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +24.9 ps (`akb_rc_bu`, WC), worst hold +12.2 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted | `make pnr` |
+| Routed netlist of each unit equal to its RTL | proved | 7 of 7 proved | `make pnr` |
 | Synthesized netlist under the top-level testbench, and from unknown state through reset | pass, every control output known | `rc/mix` and `rc/reset_mid` match the model, with the same summary as in RTL; every control output known in and after reset (146 checks); on the netlist of this revision | `make gate` |
 | In-flight queue: order, count, marks | proved | unbounded at depths 2, 4 and 8 | `make formal` |
 | Feedback accounting: every record counted once, job order, done counts, a rejected record closing its picture as aborted | proved | unbounded with 2 and 4 slices in flight | `make formal` |
@@ -372,18 +373,19 @@ Verilator see the same streams.
   none of their records back, and the next plan saw none of picture 18's
   records and all of picture 35's only after the CPB had underflowed.
 - The ideal-clock slack of `make synth-rc` moves by tens of picoseconds
-  between builds of nearly the same RTL, so its +42.2 ps is no bound for a
-  later change of any unit.
-- The routed netlist of the whole block (`akb_rc_top`, 129 streams) is not
-  proved equal to its RTL, so that entry fails `make pnr`. From reset the
-  equivalence checker found no relation between the registers of the whole
-  block before its budget of an hour ran out (3,047 registers without a
-  partner). On earlier layouts of the block it gave no answer either, from
-  reset or, with its control rule off, from any power-up state. Each
-  unit's routed netlist is proved, and the whole block's layout figures
-  stand, but the netlist they describe still needs a passing proof. The
-  routed netlists are not simulated, and the flow's sign-off DRC, LVS,
-  antenna, IR drop and power checks are not judged.
+  between builds of nearly the same RTL (+42.2 ps before the stream-range
+  guards, which are constant at 256 streams, and +23.4 ps with them), so it
+  is no bound for a later change of any unit.
+- The whole block is laid out at 129 streams, not at its full 256. Its
+  routed netlist is proved without the checker's control rule, as the whole
+  Akebia-EC's is, so glitches that the layout might add on clocks and resets
+  are not looked for. The routed netlists are not simulated, and the flow's
+  sign-off DRC, LVS, antenna, IR drop and power checks are not judged.
+- At a stream count that is not a power of two, the request unit still
+  builds the in-flight entry of a closing picture from a read past the last
+  stream after FLUSH_ALL or the abandon of the last stream. That X stays on
+  the entry's wires, because the entry is only pushed for an open stream,
+  and the whole-block proof at 129 streams passes with it.
 - A picture in flight when its stream changes from CQP to CBR counts at
   about its extra bits in the next plan, and a picture with no record back
   counts up to 2.4% under its share through the LOG2 and EXP2 tables (rows
