@@ -165,13 +165,24 @@ ci-summary:
 	$(call summary,$(LINT_CHECKS) $(ELAB_CHECKS) $(TEST_CHECKS) $(FORMAL_CHECKS) coverage/signoff coverage/rc \
 	  $(patsubst $(RESULTS)/%,%,$(sort $(wildcard $(RESULTS)/mutants/*))))
 
-# full-size synthesis at the slow corner
-synth:
-	$(SYNTH_CMD) $(BUILD)/synth $(TOP) $(RTL_F) $(MODELS_F) syn/constraints.sdc
+# full-size synthesis at the slow corner, each block with its own constraints
+SYNTH_BLOCKS := $(TOP) $(RC_TOP)
+synth_args_$(TOP) = $(BUILD)/synth $(TOP) $(RTL_F) $(MODELS_F) syn/constraints.sdc
+synth_args_$(RC_TOP) = $(BUILD)/synth-rc $(RC_TOP) $(RC_F) $(MODELS_F) syn/rc_constraints.sdc
 
-# Akebia-RC at its default size, at the slow corner
+# Every block is synthesized even after one fails, and the target fails at
+# the end if any did.
+synth:
+	@failed=; \
+	$(foreach block,$(SYNTH_BLOCKS),\
+	  echo "$(SYNTH_CMD) $(synth_args_$(block))"; \
+	  $(SYNTH_CMD) $(synth_args_$(block)) || failed="$$failed $(block)"; ) \
+	if [ -n "$$failed" ]; then echo "synthesis failed:$$failed"; exit 1; fi; \
+	echo "synthesis passed: $(SYNTH_BLOCKS)"
+
+# Akebia-RC alone
 synth-rc:
-	$(SYNTH_CMD) $(BUILD)/synth-rc $(RC_TOP) $(RC_F) $(MODELS_F) syn/rc_constraints.sdc
+	$(SYNTH_CMD) $(synth_args_$(RC_TOP))
 
 clean:
 	rm -rf $(BUILD)
