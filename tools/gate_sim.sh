@@ -25,7 +25,7 @@ shift 4
 
 # netlist and cell models
 if [[ ! -s $netlist ]]; then
-  echo "gate-level simulation: netlist $netlist is missing or empty (run make synth or make synth-rc first)" >&2
+  echo "gate-level simulation: netlist $netlist is missing or empty (run make synth first)" >&2
   exit 1
 fi
 shopt -s nullglob
