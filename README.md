@@ -79,14 +79,16 @@ deliberate one-line faults, each run against its test). `.ci/run` installs the
 packages these use. Tests listed in `dv/known_failures.txt` are reported but do
 not fail the run.
 
-Four targets run outside CI. `make synth` synthesizes the full design at the
-slow corner. `make pnr` synthesizes each unit and takes it through the stock
-OpenROAD flow scripts to a routed layout at both corners, then proves the
-routed netlist equal to its RTL. `make gate` runs the synthesized netlists of
-both blocks under their top-level testbenches and checks from an unknown
-start that every control output is known in and after reset. `make regress`
-runs every top-level test on seeds 1 to 10. The simulator, synthesis, the
-router and the equivalence checker are named only in `tools/`.
+Four targets run outside CI. `make synth` synthesizes and times both blocks
+at full size at the slow corner, each with its own constraints, and fails if
+either misses (`make synth-rc` runs Akebia-RC alone). `make pnr` synthesizes
+each unit and takes it through the stock OpenROAD flow scripts to a routed
+layout at both corners, then proves the routed netlist equal to its RTL.
+`make gate` runs the synthesized netlists of both blocks under their
+top-level testbenches and checks from an unknown start that every control
+output is known in and after reset. `make regress` runs every top-level test
+on seeds 1 to 10. The simulator, synthesis, the router and the equivalence
+checker are named only in `tools/`.
 
 `make pnr` lays out each block whole, so that every path between its units and
 through its top level is placed, routed and timed. Both blocks are past 40,000
@@ -108,17 +110,20 @@ paths between units are judged by the whole-block runs. `PNR_UNITS` picks a
 subset. `make pnr` fails if any entry has an unrouted net, a router DRC
 violation, negative setup or hold slack at either corner, a port without both
 a minimum and a maximum delay, a clock period longer than 2,083.3 ps (480
-MHz), or a routed netlist that is not proved equal to its RTL.
+MHz), or a routed netlist that is not proved equal to its RTL. Every layout
+is made from the RTL by `make pnr`, so the project keeps no ECO or
+metal-change script or patch.
 
 ## Measured results
 
 Figures from `make test` (seed 1) unless another target is named. The
-synthesis and layout figures of both blocks come from one run of plain
-`make synth` and then plain `make pnr` on a fresh clone of the current RTL,
-which passed (`syn/README.rst`), and the gate-level figures of Akebia-EC from
-`make gate` on the release 1.1.1 RTL, which is the encoder's current RTL. The ranges over seeds 1 to 10 come from an
-earlier run of `make regress`, before the 32-bit byte count of the slice
-record, and were not taken again.
+synthesis figures of both blocks come from one run of plain `make synth` on
+a fresh clone of this revision, and the layout figures from one run of plain
+`make pnr` on the same RTL, constraints and layout settings. Both passed
+(`syn/README.rst`). The gate-level figures of Akebia-EC come from
+`make gate` on the release 1.1.1 RTL, which is the encoder's current RTL.
+The ranges over seeds 1 to 10 come from an earlier run of `make regress`,
+before the 32-bit byte count of the slice record, and were not taken again.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
@@ -253,9 +258,10 @@ bit-exact C reference model, and the model's self-test), `formal` (the
 in-flight queue and the feedback unit's accounting), `coverage` (line and
 branch coverage of `rtl/rc` and the test plan's cover points over the same
 tests under Verilator, `coverage/rc`) and `mutants` (the block's 30 rows of
-the table). Outside CI, `make synth-rc` synthesizes the block, `make pnr`
-lays it out whole at 129 streams and unit by unit, `make gate` also runs its
-netlist, and `make rc-rate` runs the model alone for 600 pictures a stream.
+the table). Outside CI, `make synth` synthesizes the block at full size
+after the encoder, `make pnr` lays it out whole at 129 streams and unit by
+unit, `make gate` also runs its netlist, and `make rc-rate` runs the model
+alone for 600 pictures a stream.
 
 ### System test with Akebia-EC
 
@@ -313,7 +319,7 @@ Verilator see the same streams.
 | Through Akebia-EC: VBR long-run rate, and underflow at the peak rate | within 5%, none | 2.13% (CAVLC), 2.02% (CABAC); 0.22% to 4.63% on seeds 1 to 3; no underflow | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac`, `make sys-long` |
 | Through Akebia-EC: constant QP | exact QPs | exact | `sys-rate/rate_cavlc`, `sys-rate/rate_cabac` |
 | Through Akebia-EC: packets and statistics equal to the encoder's model, decisions equal to the engine's model, streams decoded by ffmpeg | every one | every one in the four system tests; in `sys/errors` a rejected descriptor of a picture's only slice is followed at once by the stream's next picture, which is reported exact | `sys/NAME`, `ffmpeg/sys_NAME` |
-| Synthesis at 480 MHz, ASAP7 slow corner | no negative slack | +133.0 ps by the layout estimate; +23.4 ps by ideal clock; 84,075 cells, 32,550 um2 | `make synth-rc` |
+| Synthesis at full size (256 streams), 480 MHz, ASAP7 slow corner | no negative slack | +133.0 ps by the layout estimate; +23.4 ps by ideal clock; 84,075 cells, 32,550 um2 | `make synth` |
 | Layout of the whole block at 129 streams (every table a macro as at full size), 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | met: worst setup +105.7 ps (WC), worst hold +14.1 ps (BC); worst path between instances +182.1 ps (setup, WC) and +14.1 ps (hold, BC); 76,187 cells synthesized, 115,871 routed; 0 DRC, 0 unrouted, every port with a minimum and a maximum delay | `make pnr` |
 | Routed netlist of the whole block equal to its RTL | proved | proved from any power-up state, with the checker's rule on clock and reset glitches off (`tools/README.rst`) | `make pnr` |
 | Layout of each unit at 480 MHz, slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack | 7 of 7 met (six units and the issue-sums queue); worst setup +24.9 ps (`akb_rc_bu`, WC), worst hold +12.2 ps (`akb_rc_ctx`, BC); 0 DRC, 0 unrouted | `make pnr` |
@@ -372,10 +378,10 @@ Verilator see the same streams.
   after its last QP, so every guard start of these pictures was decided with
   none of their records back, and the next plan saw none of picture 18's
   records and all of picture 35's only after the CPB had underflowed.
-- The ideal-clock slack of `make synth-rc` moves by tens of picoseconds
-  between builds of nearly the same RTL (+42.2 ps before the stream-range
-  guards, which are constant at 256 streams, and +23.4 ps with them), so it
-  is no bound for a later change of any unit.
+- The ideal-clock slack of Akebia-RC in `make synth` moves by tens of
+  picoseconds between builds of nearly the same RTL (+42.2 ps before the
+  stream-range guards, which are constant at 256 streams, and +23.4 ps with
+  them), so it is no bound for a later change of any unit.
 - The whole block is laid out at 129 streams, not at its full 256. Its
   routed netlist is proved without the checker's control rule, as the whole
   Akebia-EC's is, so glitches that the layout might add on clocks and resets
