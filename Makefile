@@ -167,22 +167,22 @@ ci-summary:
 
 # full-size synthesis at the slow corner, each block with its own constraints
 SYNTH_BLOCKS := $(TOP) $(RC_TOP)
-synth_args_$(TOP) = $(BUILD)/synth $(TOP) $(RTL_F) $(MODELS_F) syn/constraints.sdc
-synth_args_$(RC_TOP) = $(BUILD)/synth-rc $(RC_TOP) $(RC_F) $(MODELS_F) syn/rc_constraints.sdc
+synth_arguments_$(TOP) = $(BUILD)/synth $(TOP) $(RTL_F) $(MODELS_F) syn/constraints.sdc
+synth_arguments_$(RC_TOP) = $(BUILD)/synth-rc $(RC_TOP) $(RC_F) $(MODELS_F) syn/rc_constraints.sdc
 
 # Every block is synthesized even after one fails, and the target fails at
 # the end if any did.
 synth:
 	@failed=; \
 	$(foreach block,$(SYNTH_BLOCKS),\
-	  echo "$(SYNTH_CMD) $(synth_args_$(block))"; \
-	  $(SYNTH_CMD) $(synth_args_$(block)) || failed="$$failed $(block)"; ) \
+	  echo "$(SYNTH_CMD) $(synth_arguments_$(block))"; \
+	  $(SYNTH_CMD) $(synth_arguments_$(block)) || failed="$$failed $(block)"; ) \
 	if [ -n "$$failed" ]; then echo "synthesis failed:$$failed"; exit 1; fi; \
 	echo "synthesis passed: $(SYNTH_BLOCKS)"
 
 # Akebia-RC alone
 synth-rc:
-	$(SYNTH_CMD) $(synth_args_$(RC_TOP))
+	$(SYNTH_CMD) $(synth_arguments_$(RC_TOP))
 
 clean:
 	rm -rf $(BUILD)
