@@ -110,9 +110,9 @@ paths between units are judged by the whole-block runs. `PNR_UNITS` picks a
 subset. `make pnr` fails if any entry has an unrouted net, a router DRC
 violation, negative setup or hold slack at either corner, a port without both
 a minimum and a maximum delay, a clock period longer than 2,083.3 ps (480
-MHz), or a routed netlist that is not proved equal to its RTL. Every layout
-is made from the RTL by `make pnr`, so the project keeps no ECO or
-metal-change script or patch.
+MHz), or a routed netlist that is not proved equal to its RTL. No ECO or
+metal-change script or patch is kept, because every layout is built from the
+RTL by `make pnr`.
 
 ## Measured results
 
